@@ -1,0 +1,27 @@
+# Yola-SMT engine
+
+SHELL := /bin/bash
+
+.PHONY: all lint elab test test-unit test-top model clean
+
+all: lint elab test
+
+lint:
+	bash scripts/lint.sh
+
+elab:
+	bash scripts/elab.sh
+
+test: test-unit test-top
+
+test-unit:
+	bash scripts/unit.sh
+
+test-top:
+	bash dv/scripts/run_top.sh
+
+model:
+	bash model/run.sh
+
+clean:
+	rm -rf build

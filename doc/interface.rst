@@ -1,0 +1,543 @@
+Interface
+=========
+
+The engine has one clock (``clk_i``, 320 MHz) and one active-low asynchronous
+reset (``rst_ni``). Every port is sampled or driven on the rising edge of
+``clk_i``. The types named below (``fe_uop_t``, ``issue_t`` and so on) are packed
+structs of the package ``ysmt_pkg``, and the field tables give them in
+declaration order, most significant field first.
+
+Cycle names
+-----------
+
+You will see these names in the timing columns.
+
+========  ==============================================================
+Name      Meaning
+========  ==============================================================
+R1        The cycle in which a group is taken from the front end
+R2        The cycle after R1. The group is dispatched at its end
+S         The cycle in which a micro-op is selected in its issue queue
+S+1       The cycle in which it is presented on its issue port
+C         The cycle in which a micro-op is committed
+C+2       The cycle in which it appears on the retire port
+F         The cycle in which a flush is broadcast
+========  ==============================================================
+
+Parameters
+----------
+
+=========================  =======  =============================================
+Parameter                  Value    Meaning
+=========================  =======  =============================================
+``NumThreads``             4        Hardware threads
+``Width``                  4        Micro-ops renamed per cycle
+``NumIntPregs``            256      Integer physical registers
+``NumFpPregs``             192      FP physical registers
+``RobEntries``             256      Reorder buffer entries, 64 rows of four
+``SeqW``                   9        Sequence number width (8-bit position, wrap)
+``NumCheckpoints``         24       Map checkpoints, at most 8 per thread
+``SqEntries``              16       LSU store-queue entries per thread
+``SqIdxW``                 5        Store index width (4-bit entry, wrap)
+``LoadStatusDelay``        3        Load status arrives in S+4
+=========================  =======  =============================================
+
+A build with ``+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8
++define+YSMT_FP_SPARE=8`` gives two threads, 71 integer and 72 FP physical
+registers. This size is used by the formal runs.
+
+Identity of a micro-op
+----------------------
+
+A micro-op is named by its thread and its sequence number. The sequence
+number counts the micro-ops of one thread in program order, modulo 512. Age
+is defined only inside a thread. Every issued micro-op, completion and load
+status carries thread and sequence number, and the engine checks them against
+its reorder buffer.
+
+A flush of thread T with boundary B kills every micro-op of T whose sequence
+number s satisfies ``(s - B) mod 512 < 256``. That is, B and everything younger
+is killed and everything older survives. The function ``seq_killed`` of
+``ysmt_pkg`` gives the rule.
+
+Front-end channel
+-----------------
+
+There is one channel per thread.
+
+=====================  ===  =========  ================================================
+Port                   Dir  Width      Description
+=====================  ===  =========  ================================================
+``fe_valid_i[T]``      in   1          A group is presented
+``fe_count_i[T]``      in   3          Micro-ops in the group, 1 to 4
+``fe_group_i[T][i]``   in   fe_uop_t   Micro-op i of the group, slot 0 oldest
+``fe_accept_o[T]``     out  3          Micro-ops taken from the front of the group
+``redirect_o[T]``      out  redirect_t Fetch redirect
+=====================  ===  =========  ================================================
+
+The engine takes ``fe_accept_o[T]`` micro-ops from the front of the group in
+the same cycle (R1). The value depends on ``fe_valid_i``, ``fe_count_i`` and
+``fe_group_i`` of that cycle, and is never larger than ``fe_count_i[T]``. In the
+next cycle the front end presents the rest of the group, extended with later
+micro-ops if it wishes. The front end may change or drop a group that has not
+been taken in any cycle. Nothing is held for it, and a cycle in which the chosen
+thread presents no group is a lost rename cycle. At most one thread has a
+non-zero accept count in a cycle.
+
+The first micro-op taken in R1 can be selected in R2+1 and presented on its
+issue port in R2+2.
+
+.. table:: ``fe_uop_t``
+
+   ==============  ===========  ====================================================
+   Field           Width        Meaning
+   ==============  ===========  ====================================================
+   ``pc``          64           Address of the instruction
+   ``insn``        32           Instruction word
+   ``pred_npc``    64           Predicted next pc (pc + 4 when not a taken branch)
+   ``uop_class``   uop_class_e  Execution class, see below
+   ``src1_class``  reg_class_e  Class of source 1 (``RegNone`` when unused)
+   ``src1``        5            Architectural source 1
+   ``src2_class``  reg_class_e  Class of source 2
+   ``src2``        5            Architectural source 2
+   ``dst_class``   reg_class_e  Class of the destination (``RegNone`` when none)
+   ``dst``         5            Architectural destination
+   ``branch``      1            Conditional branch or jump (takes a checkpoint)
+   ``serialize``   1            Serializing micro-op (CSR access, fence, ECALL, WFI)
+   ``wfi``         1            WFI
+   ``exception``   1            Front-end exception (the micro-op does not execute)
+   ``cause``       6            Exception code when ``exception`` is set
+   ==============  ===========  ====================================================
+
+An integer destination x0 is the same as no destination. An integer source x0
+reads physical register 0, which always holds zero.
+
+.. table:: Execution classes and ports
+
+   ===============  ==========================================  ==============
+   ``uop_class``    Micro-ops                                   Issue port
+   ===============  ==========================================  ==============
+   ``UopAlu``       Integer ALU operations                      ALU0, ALU/BR or ALU1
+   ``UopBranch``    Branches, jumps, AUIPC, serializing ops     ALU/BR
+   ``UopMul``       Multiplies                                  MDU
+   ``UopDiv``       Divides and remainders                      MDU
+   ``UopLoad``      Integer and FP loads                        LD
+   ``UopStore``     Integer and FP stores                       STA
+   ``UopFp``        FP moves and sign injection                 FP
+   ``UopNone``      Executes nowhere, completes at dispatch     none
+   ===============  ==========================================  ==============
+
+A micro-op with ``exception`` set is renamed without a destination, goes to no
+port, and traps when it reaches the head of its thread.
+
+Rename rules seen at the channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One thread is renamed per cycle. The thread is chosen a cycle ahead among the
+eligible threads. A thread is eligible when it presents a group, it is running,
+no recovery of it is in progress, no serializing micro-op of it is in flight,
+its redirect log has room, and the first micro-op of its group fits its
+allowances. Among eligible threads the one with the fewest micro-ops in flight
+wins, and ties go to a rotating pointer.
+
+The engine takes the longest prefix of the group that fits. A prefix ends
+before a micro-op that does not fit the free registers of its class, the
+reorder buffer, its issue queue or the store queue credits, and before a second
+branch or jump. A serializing micro-op is taken alone and only when its thread
+has nothing in flight, and nothing younger of its thread is taken until it has
+retired.
+
+Redirect
+~~~~~~~~
+
+``redirect_o[T]`` is valid for one cycle. In that cycle ``fe_accept_o[T]`` is
+zero. The front end discards every micro-op it holds for T and, from the next
+cycle on, presents the path that starts at ``pc``.
+
+.. table:: ``redirect_t``
+
+   ========  ===============  ====================================================
+   Field     Width            Meaning
+   ========  ===============  ====================================================
+   ``valid`` 1                Redirect this cycle
+   ``kind``  redirect_kind_e  Reason, see below
+   ``pc``    64               First pc of the new path
+   ========  ===============  ====================================================
+
+.. table:: Redirect kinds
+
+   ======================  ==========================================================
+   Kind                    Sent when
+   ======================  ==========================================================
+   ``RedirectMispredict``  A mispredict is taken. ``pc`` is the correct target
+   ``RedirectTrap``        An exception or interrupt is taken. ``pc`` is the trap vector
+   ``RedirectRefetch``     A refetch is taken. ``pc`` is the pc of the refetched micro-op
+   ``RedirectStop``        The thread is killed. The front end presents nothing until
+                           the next redirect
+   ``RedirectResume``      A stopped thread is started. ``pc`` is the start pc
+   ======================  ==========================================================
+
+Parking a thread, by a WFI or by software, sends no redirect. The front end keeps
+presenting the micro-ops after the WFI, and they are taken once the thread is
+woken.
+
+Issue ports
+-----------
+
+There are seven issue ports, indexed by ``port_e``.
+
+=====  ============  ===================================================  ===============
+Index  Port          Micro-ops                                            Result written
+=====  ============  ===================================================  ===============
+0      ALU0          ``UopAlu``                                           S+1
+1      ALU/BR        ``UopAlu``, ``UopBranch``, serializing micro-ops     S+1
+2      ALU1          ``UopAlu``                                           S+1
+3      MDU           ``UopMul`` (pipelined), ``UopDiv``                   S+3, DIV port
+4      LD            ``UopLoad``                                          S+4
+5      STA           ``UopStore`` (address and data)                      none
+6      FP            ``UopFp``                                            S+2
+=====  ============  ===================================================  ===============
+
+``issue_o[p]`` presents one micro-op in S+1. The execution unit reads the
+register file in that cycle. The result must be readable by the register file
+from the cycle after the one given in the last column, because a dependent
+micro-op can be presented then. A load hit returns its data by the end of S+4
+and a dependent can be presented in S+5. Divides and load misses write their
+result no later than the cycle of their late completion.
+
+.. table:: ``issue_t``
+
+   ===============  ===========  ======================================================
+   Field            Width        Meaning
+   ===============  ===========  ======================================================
+   ``valid``        1            A micro-op is presented
+   ``thread``       2            Thread
+   ``seq``          9            Sequence number
+   ``rob_idx``      8            Reorder buffer entry, echoed on completion
+   ``uop_class``    uop_class_e  Execution class (tells a multiply from a divide)
+   ``insn``         32           Instruction word, the operation and immediate
+   ``pc``           64           pc (ALU/BR only, zero elsewhere)
+   ``pred_npc``     64           Predicted next pc (ALU/BR only)
+   ``src1_class``   reg_class_e  Source 1 class
+   ``src1``         8            Source 1 physical register
+   ``src2_class``   reg_class_e  Source 2 class (store data on STA)
+   ``src2``         8            Source 2 physical register
+   ``dst_class``    reg_class_e  Destination class
+   ``dst``          8            Destination physical register
+   ``sq_idx``       5            Store index (LD and STA)
+   ===============  ===========  ======================================================
+
+A store is presented once, on STA, when its base and its data are both ready.
+A divide of thread T is presented only while ``div_idle_i[T]`` is high. The MDU
+must lower ``div_idle_i[T]`` from the cycle after it receives a divide of T
+until the cycle after that divide's late completion, and a multiply can be
+presented while divides run.
+
+The engine never presents a micro-op that a flush has killed, including one
+whose flush is broadcast in the same cycle.
+
+Completion ports
+----------------
+
+There are nine completion ports of type ``cpl_t``.
+
+=====  =========  ===========================================================
+Index  Port       Reports
+=====  =========  ===========================================================
+0      ALU0       ALU0 results
+1      ALU/BR     ALU/BR results, branch resolution
+2      ALU1       ALU1 results
+3      MDU        Multiplies
+4      LD         Load hits
+5      STA        Stores
+6      FP         FP results
+7      DIV        Divides (late)
+8      REFILL     Load misses, when the data arrives (late)
+=====  =========  ===========================================================
+
+.. table:: ``cpl_t``
+
+   ===============  ===========  ====================================================
+   Field            Width        Meaning
+   ===============  ===========  ====================================================
+   ``valid``        1            Completion this cycle
+   ``thread``       2            Thread of the micro-op
+   ``seq``          9            Sequence number of the micro-op
+   ``rob_idx``      8            As presented on the issue port
+   ``exception``    1            The micro-op raised an exception
+   ``cause``        6            Exception code
+   ``refetch``      1            LD and STA only: run the micro-op again from its pc
+   ``mispredict``   1            ALU/BR only: ``target`` differs from ``pred_npc``
+   ``target``       64           ALU/BR only: resolved next pc of a branch or jump
+   ``dst_class``    reg_class_e  DIV and REFILL: destination class
+   ``dst``          8            DIV and REFILL: destination physical register
+   ===============  ===========  ====================================================
+
+A completion may arrive in any cycle after the micro-op was presented, and the
+result must be in the register file by the end of the completion cycle. Every
+presented micro-op that is not killed completes exactly once, on the port
+given above. A DIV or REFILL completion in cycle c wakes the destination's
+dependents, which can be selected in c+2.
+
+The DIV and REFILL ports are separate so that a late result never waits for a
+free cycle on a port that fixed-latency results keep busy.
+
+Load status
+-----------
+
+=====================  ===  ==============  ==========================================
+Port                   Dir  Type            Description
+=====================  ===  ==============  ==========================================
+``load_status_i``      in   load_status_t   Status of the load presented in S+1
+``div_idle_i[T]``      in   1               The divider of thread T is idle
+``sq_release_i[T]``    in   1               One store of T has left the store queue
+=====================  ===  ==============  ==========================================
+
+The LSU presents ``load_status_i`` exactly in S+4 for every load it received in
+S+1, killed or not, with thread, sequence number and one of ``LoadHit``,
+``LoadMiss`` and ``LoadConflict``. The engine ignores the status of a killed
+load.
+
+Stores and the store queue
+--------------------------
+
+Every micro-op carries a store index ``sq_idx``, the count, modulo 32, of the
+stores of its thread dispatched before it. A store's index is its own entry in
+the LSU store queue, entry ``sq_idx mod 16``. The engine never has more than
+``SqEntries`` stores of a thread dispatched and not released. The LSU pulses
+``sq_release_i[T]`` once for every store of T that it has written to memory, in
+store order. A flush rewinds the index, so the next store dispatched after a
+flush takes the index of the first killed store. The LSU must free the entries
+of killed stores in the flush cycle.
+
+A store writes memory only after it has been committed. The retire port shows
+a commit two cycles late, so a store older than a flush boundary may not have
+appeared on the retire port yet when the flush is broadcast. The LSU must keep
+every store older than a flush boundary and treat it as committed.
+
+Flush broadcast
+---------------
+
+==================  ===  =========  =============================================
+Port                Dir  Type       Description
+==================  ===  =========  =============================================
+``flush_o[T]``      out  flush_t    Flush of thread T
+==================  ===  =========  =============================================
+
+.. table:: ``flush_t``
+
+   ============  =====  ======================================================
+   Field         Width  Meaning
+   ============  =====  ======================================================
+   ``valid``     1      Flush this cycle
+   ``all``       1      The flush empties the thread (exception, interrupt,
+                        refetch, kill). The boundary is then the oldest micro-op
+                        in flight
+   ``boundary``  9      First killed sequence number
+   ============  =====  ======================================================
+
+A flush is valid for one cycle (F). Execution units and the LSU must drop the
+killed micro-ops and must not report them from F on. A completion or status of
+a killed micro-op that arrives in F is ignored. Flushes of different threads
+are independent and can be broadcast in the same cycle. A mispredict flush has
+``boundary`` one past the branch, so the branch itself completes normally.
+
+Retire port
+-----------
+
+There are four retire slots of type ``retire_t`` and four register-file read
+ports that fetch the written values.
+
+===================  ===  ==========  ========================================
+Port                 Dir  Type        Description
+===================  ===  ==========  ========================================
+``retire_o[i]``      out  retire_t    Retired micro-op i, slot 0 oldest
+``rf_read_o[i]``     out  rf_read_t   Register read for retire slot i
+``rf_read_data_i``   in   64          Value read, same cycle
+===================  ===  ==========  ========================================
+
+A group committed in C appears on the retire port in C+2. All valid slots of a
+cycle belong to one thread, are consecutive in its program order, and are
+packed from slot 0. In C+1 ``rf_read_o[i]`` names the destination register of
+slot i, and the testbench register file returns its value on
+``rf_read_data_i[i]`` in the same cycle.
+
+.. table:: ``retire_t``
+
+   ==============  ===========  ====================================================
+   Field           Width        Meaning
+   ==============  ===========  ====================================================
+   ``valid``       1            The slot carries a retired instruction
+   ``thread``      2            Thread
+   ``trap``        1            Exception or interrupt taken here
+   ``intr``        1            The trap is an interrupt
+   ``cause``       6            Exception or interrupt code when ``trap`` is set
+   ``insn``        32           Instruction word
+   ``pc``          64           pc of the instruction
+   ``npc``         64           Next pc: the architectural successor, the correct
+                                target of a mispredicted branch, or the trap vector
+   ``rd_class``    reg_class_e  Destination class (``RegNone`` when none or trap)
+   ``rd``          5            Architectural destination
+   ``rd_wdata``    64           Value written (zero when no destination)
+   ``store``       1            The instruction was a store
+   ==============  ===========  ====================================================
+
+The slot fields follow the commit-stage checker interface of the χRVFormal
+README (section on hooking the commit stage): ``valid``, ``excp`` (here
+``trap``), ``inst``, ``pc`` and ``npc``, with the destination and its value for
+the register check. A trap slot carries the pc and instruction of the micro-op
+that trapped, which did not execute. An interrupt slot carries the pc of the
+oldest micro-op of the thread, which did not execute, and the interrupt code
+11. A refetch shows nothing on the retire port, because the micro-op runs
+again and retires normally.
+
+Interrupts and trap vectors
+---------------------------
+
+====================  ===  =====  ============================================
+Port                  Dir  Width  Description
+====================  ===  =====  ============================================
+``irq_i[T]``          in   1      Interrupt request of thread T, level
+``trap_vector_i[T]``  in   64     Trap vector of thread T
+====================  ===  =====  ============================================
+
+A pending interrupt is taken when the thread's oldest micro-op is at the head of
+the reorder buffer. It wins over an exception of that micro-op. The testbench
+must lower ``irq_i[T]`` once it sees the interrupt on the retire port. An
+interrupt also wakes a parked thread.
+
+Recovery
+--------
+
+.. table:: Recovery events
+
+   ===================  ====================  =============  ==================  ===================
+   Event                Taken                 Flush          Redirect            Rename of T resumes
+   ===================  ====================  =============  ==================  ===================
+   Mispredict, branch   Cycle after the       boundary =     Correct target      Two cycles after
+   holds a checkpoint   ALU/BR completion     branch + 1                         taken
+   Mispredict, no       Cycle after the       boundary =     Correct target      After the walk-back
+   checkpoint           ALU/BR completion     branch + 1
+   Exception            At the head           all            Trap vector         After the walk-back
+   Interrupt            At the head           all            Trap vector         After the walk-back
+   Refetch              At the head           all            pc of the entry     After the walk-back
+   Kill                 Cycle after the       all            Stop                After a start
+                        register write
+   ===================  ====================  =============  ==================  ===================
+
+The walk-back undoes four micro-ops per cycle. There is one walker, and threads
+that need it wait in round-robin order. Only the waiting threads are stalled.
+
+Thread control
+--------------
+
+After reset every thread is running. A retiring WFI parks its thread. Software
+can park, wake, kill and start a thread through the registers. A parked thread
+is not renamed, lets its micro-ops in flight retire, and keeps its architectural
+state. It is woken by its interrupt input or by a wake write. A killed thread is
+flushed, walked back and stopped. A start write runs a stopped thread from its
+start pc.
+
+When requests meet
+------------------
+
+.. table:: Outcome of requests on one resource in one cycle
+
+   ====================================================  ==========================================================
+   Requests                                              Outcome
+   ====================================================  ==========================================================
+   Completion and flush of the same micro-op             The completion is ignored
+   Load status for a killed load                         The LSU still presents it, and it is ignored
+   Mispredict of a branch killed by a flush already      Cannot be reported, because the branch is killed. If it
+   taken, or taken in the same cycle                     arrives in F it is ignored
+   Mispredict and a full flush of one thread due in      The full flush is taken and the mispredict is dropped
+   one cycle
+   Mispredict taken while a group of the same thread     Both groups are squashed, their registers are freed, and
+   is in R1 or R2                                        ``fe_accept_o[T]`` is zero in that cycle. A group that
+                                                         dispatched in the completion cycle is younger than the
+                                                         branch and is killed by the flush
+   Commit and mispredict of one thread in one cycle      The branch can retire, nothing younger of the thread does
+   Two mispredicts of one thread in flight               The older one wins. A walk-back in progress is retargeted
+                                                         to the older branch
+   Two threads flushing in one cycle                     Both flushes are broadcast. Walk-backs are served one at a
+                                                         time in round-robin order
+   A flush of T while another thread takes the last      Independent. The other thread gets the register, and T's
+   free register                                         freed registers become free at the end of F
+   Interrupt and exception at the head                   The interrupt is taken
+   Issue and a flush of the same micro-op in S+1         The port shows nothing
+   Two ready divides of one thread                       The older is selected first, the second waits for
+                                                         ``div_idle_i``
+   Ready micro-ops of several threads for one port       Each thread's oldest ready is a candidate, a rotating
+                                                         pointer per port chooses
+   ====================================================  ==========================================================
+
+Reset
+-----
+
+``rst_ni`` resets every control register of the engine asynchronously. While
+it is low, every valid output (``fe_accept_o``, ``redirect_o``, ``issue_o``,
+``flush_o``, ``retire_o``, ``rf_read_o``) is low and every input is ignored. The
+first cycle after reset is a normal cycle: an APB access is served, and a
+group presented then is taken from the second cycle on. After reset the map of
+thread T holds integer x1 to x31 in physical registers 31T+1 to 31T+31 and f0
+to f31 in physical registers 32T to 32T+31, and every other physical register
+is free. A reset in mid-traffic discards everything in flight, so the front
+end, execution units and LSU must be reset with the engine.
+
+Status port
+-----------
+
+``status_o[T]`` is a ``thread_status_t`` per thread, registered.
+
+==============  =====  ====================================================
+Field           Width  Meaning
+==============  =====  ====================================================
+``state``       2      ``ThreadRunning``, ``ThreadParked`` or ``ThreadStopped``
+``rob_count``   9      Reorder buffer entries held
+``iq0_count``   6      IQ0 entries held
+``iq1_count``   6      IQ1 entries held
+``mq_count``    6      MQ entries held
+``fq_count``    6      FQ entries held
+``int_regs``    9      Integer destination registers in flight
+``fp_regs``     9      FP destination registers in flight
+``retired``     32     Instructions retired since reset
+``issued``      32     Micro-ops issued since reset
+``replayed``    32     Replayed issues since reset
+==============  =====  ====================================================
+
+Registers
+---------
+
+The APB slave has 32-bit registers at word addresses. ``apb_pready_o`` is
+always high, so every access takes the two APB cycles. An access to an
+unmapped address, or a write to a read-only register, is answered with
+``apb_pslverr_o`` and changes nothing. The C header ``sw/ysmt_regs.h`` lists the
+same registers.
+
+=============================  ======  ====  ===========================================
+Register                       Offset  Type  Fields
+=============================  ======  ====  ===========================================
+``ID``                         0x000   RO    0x59534D54
+``CONFIG``                     0x004   RO    [3:0] threads, [15:8] checkpoints,
+                                             [31:16] reorder buffer entries
+``MODE``                       0x008   RW    [0] static mode
+``REPLAY_THRESHOLD``           0x00C   RW    [15:0] replay throttle threshold
+``REPLAY_DECAY``               0x010   RW    [15:0] replay throttle decay
+``THREAD_CTRL(T)``             0x100   WO    [0] park, [1] wake, [2] kill, [3] start
+                               + 32T
+``THREAD_STATE(T)``            0x104   RO    [1:0] state
+                               + 32T
+``THREAD_START_LO(T)``         0x108   RW    Start pc bits 31:0
+                               + 32T
+``THREAD_START_HI(T)``         0x10C   RW    Start pc bits 63:32
+                               + 32T
+``THREAD_RETIRED(T)``          0x110   RO    Retired instructions
+                               + 32T
+``THREAD_ISSUED(T)``           0x114   RO    Issued micro-ops
+                               + 32T
+``THREAD_REPLAYED(T)``         0x118   RO    Replayed issues
+                               + 32T
+=============================  ======  ====  ===========================================
+
+A control write takes effect in the cycle after the APB access phase. Writing
+several control bits at once applies them in the order kill, start, park, wake.

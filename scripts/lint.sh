@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Lint every shipped build with Verilator and slang
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+# Waivers, each with its reason:
+#   UNUSEDPARAM   package parameters are shared by every unit, and each unit uses a subset
+#   SYNCASYNCNET  assertions sample rst_ni in their disable condition
+waivers=(-Wno-UNUSEDPARAM -Wno-SYNCASYNCNET)
+
+files=$(grep -v '^+incdir' rtl/ysmt_engine.f)
+status=0
+
+run() {
+  local name=$1
+  shift
+  echo "lint: $name"
+  if ! "$@"; then
+    echo "lint: $name FAILED"
+    status=1
+  fi
+}
+
+for build in full small; do
+  defines=()
+  if [ "$build" = small ]; then
+    defines=(+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8)
+  fi
+  # shellcheck disable=SC2086
+  run "verilator $build" verilator --lint-only -Wall "${waivers[@]}" -Irtl "${defines[@]}" \
+    --top-module ysmt_engine $files
+  slang_defines=()
+  if [ "$build" = small ]; then
+    slang_defines=(-D YSMT_NUM_THREADS=2 -D YSMT_INT_SPARE=8 -D YSMT_FP_SPARE=8)
+  fi
+  # shellcheck disable=SC2086
+  run "slang $build" slang -q --top ysmt_engine -I rtl "${slang_defines[@]}" $files
+done
+
+if [ $status -ne 0 ]; then
+  echo "lint: FAILED"
+  exit 1
+fi
+echo "lint: clean"
