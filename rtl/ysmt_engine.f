@@ -13,6 +13,7 @@ rtl/ysmt_rob_commit.sv
 rtl/ysmt_recovery.sv
 rtl/ysmt_retire.sv
 rtl/ysmt_commit_recovery.sv
+rtl/ysmt_select.sv
 rtl/ysmt_issue_queue.sv
 rtl/ysmt_wakeup.sv
 rtl/ysmt_issue_stage.sv

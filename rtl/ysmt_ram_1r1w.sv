@@ -36,7 +36,13 @@ module ysmt_ram_1r1w #(
 
   assign read_data_o = read_data_q;
 
-  `YSMT_ASSERT(WriteAddrInRange, write_i |-> write_addr_i < AddrW'(Depth))
-  `YSMT_ASSERT(ReadAddrInRange, read_i |-> read_addr_i < AddrW'(Depth))
+  `YSMT_ASSERT_KNOWN(WriteEnableKnown, write_i)
+  `YSMT_ASSERT_KNOWN(ReadEnableKnown, read_i)
+
+  // Check addresses only where the range leaves spare codes
+  if (Depth < (1 << AddrW)) begin : gen_range_check
+    `YSMT_ASSERT(WriteAddrInRange, write_i |-> write_addr_i < AddrW'(Depth))
+    `YSMT_ASSERT(ReadAddrInRange, read_i |-> read_addr_i < AddrW'(Depth))
+  end
 
 endmodule

@@ -1,0 +1,243 @@
+Rename and dispatch
+===================
+
+The rename cluster (``ysmt_rename_dispatch``) picks one thread per cycle, takes
+up to four micro-ops of that thread from the front end, renames them in two
+stages and dispatches them to the reorder buffer and the issue queues at the end
+of the second stage. It is built from these units:
+
+========================  ====================================================
+Unit                      Job
+========================  ====================================================
+``ysmt_dispatch``         Thread choice, admission, allowances, store credits,
+                          serialization, port binding
+``ysmt_rename``           R1 map reads and allocation, R2 ready bits,
+                          checkpoint and dispatch
+``ysmt_map_table``        Integer and FP map per thread
+``ysmt_free_list``        One per class: free registers, allocation masks,
+                          per-thread register counts
+``ysmt_busy_table``       One per class: ready bit and poison bits per register
+``ysmt_checkpoint``       24 map snapshots in a 1R1W RAM
+========================  ====================================================
+
+Pipeline
+--------
+
+A group of thread T moves through three cycles.
+
+=========  ============================================================================
+Cycle      What happens
+=========  ============================================================================
+t          T is chosen for the next cycle, from registered state and ``fe_valid_i``
+R1 = t+1   The group is read, its longest fitting prefix is admitted and
+           ``fe_accept_o[T]`` returns the count. Sources and old destinations are
+           read from the map with a bypass from the R2 group, new registers are
+           taken from the free lists, and dependences inside the group are resolved
+R2 = t+2   Source ready bits are read from the busy tables with a bypass from this
+           cycle's wakeup buses. ``dispatch_o`` is valid. At the end of the cycle the
+           map, the busy bits, the allocation masks, the checkpoint snapshot, the
+           ROB and the queues are all written
+=========  ============================================================================
+
+Nothing of a group is visible anywhere before the end of R2. A flush of T in any
+cycle zeroes ``fe_accept_o[T]``, drops T's group in R2 from ``dispatch_o`` and
+returns its new registers to the free lists on the same edge. Groups of other
+threads are not touched.
+
+Thread choice
+-------------
+
+A thread is eligible for the next cycle when the front end presents a group for
+it, ``thread_block_i`` is low, no flush of it is in progress, no serializing
+micro-op of it is in flight, and its next micro-op fits the allowances that will
+be used in the next cycle. For the thread in R1 the next micro-op is the first
+one not taken this cycle. When R1 takes the whole group, the next micro-op is not
+known yet, so the thread is eligible only while every allowance is at least one.
+A chosen thread therefore always admits at least one micro-op, with one
+exception: a serializing micro-op that arrives right after a fully taken group
+costs one empty rename cycle.
+
+Among the eligible threads the one with the fewest micro-ops in flight wins
+(``rob_count_i`` plus its micro-ops in R1 and R2). Ties go to the first thread at
+or after a rotating pointer, which moves past every winner. The order of threads
+is kept in one preference matrix, so that a round-robin order for static mode
+replaces only that matrix.
+
+Admission
+---------
+
+R1 compares the group's running counts with allowances of 0 to 4 per resource,
+registered one cycle earlier. Each allowance is computed from registered
+occupancy minus what the groups in R1 and R2 already took, with no fixed reserve.
+
+===================  ====================================================================
+Resource             Allowance for the next cycle
+===================  ====================================================================
+Integer, FP regs     Candidates in the free list's buffer after this cycle, capped at 4
+ROB                  4 when a free row remains after placing the R2 and R1 groups,
+                     otherwise the room left in the thread's tail row
+Each issue queue     ``queue_free_i[q]`` minus the R2 and R1 writes to q, 0 to 4
+Store credits        ``SqEntries`` minus stores dispatched and not released, minus the
+                     thread's stores in R2 and R1, 0 to 4
+Serialization        The thread has an empty ROB and nothing in R1 or R2
+===================  ====================================================================
+
+The prefix also ends before a second branch or jump, before a serializing
+micro-op in any slot but the first, and after a serializing micro-op in slot 0.
+Every allowance is the same for all threads today except ROB, store credits and
+serialization. Per-thread shares are to be applied as a minimum with these pool
+allowances when they are computed, so admission itself does not change.
+
+Ports are bound in R1. The k-th ALU micro-op of a group goes to the k-th port of
+an order of ALU0, ALU1 and ALU/BR (wrapping after three), sorted by
+``alu_port_load_i`` plus the ALU micro-ops bound in the R2 group and in the
+group presented in R1, ties in that order. The R1 group is counted as presented
+rather than as admitted to keep admission off the thread-choice path, which
+only makes the order approximate when a group is cut short. Branches, jumps and serializing micro-ops go to ALU/BR. A micro-op with a
+front-end exception is renamed without a destination and goes to ``PortNone``.
+
+Map tables
+----------
+
+Each thread has an integer map of x1 to x31 and an FP map of f0 to f31. x0 is
+not stored and always reads physical register 0. At reset thread T maps x(i) to
+``1 + 31*T + i - 1`` and f(i) to ``32*T + i``. Three writers can act in one
+cycle, always on different threads: dispatch (later slots win), a walk-back step
+(the oldest entry of the step wins) and a checkpoint restore (the whole thread).
+
+Free lists
+----------
+
+A free list is a bit vector of available registers and a buffer of up to eight
+candidates. Every cycle a tree finds the four lowest available registers of the
+registered vector, and as many as fit are moved into the buffer. R1 takes up to
+four registers from the head of the buffer. The number offered in a cycle is
+therefore at least ``min(4, F - n)``, where F is the number of free registers in
+the previous cycle and n the number taken in it, wherever the free registers lie.
+Any number of registers can be freed in a cycle, since frees are ORed into the
+vector. A register in the buffer counts as free.
+
+An allocation mask per checkpoint and class holds the registers that the
+checkpoint's thread dispatched into since the checkpoint was taken. Each
+dispatched register is added to every active mask of its thread. The registers
+of slots after the branch also go into the new checkpoint's mask, and those of
+earlier slots do not. Every freed register (commit, walk-back, restore, squash)
+is cleared from every mask, and a mask is cleared when its checkpoint is
+released.
+
+``int_regs_o[T]`` and ``fp_regs_o[T]`` count the destinations of T in flight,
+from allocation in R1 to their release by commit, walk-back, restore or squash.
+The free list keeps the owning thread of every register for this. A restore is
+subtracted one cycle after its registers are freed.
+
+Busy tables
+-----------
+
+A busy table holds a ready bit and ``PoisonW`` poison bits per register. A
+register is marked busy when it is dispatched and ready at the end of a cycle in
+which a bus of its class carries its tag. All registers are ready after reset.
+The poison bits are written from the buses and read in R2 but not used yet.
+
+Checkpoints
+-----------
+
+A branch or jump in R2 takes the lowest free checkpoint when one is free and its
+thread holds fewer than eight. The snapshot is the thread's map as it stands
+after the branch's own slot (504 bits) and is written to the RAM on the dispatch
+edge, together with the branch's sequence number from ``rob_alloc_i``. A
+checkpoint is released by ``cp_release_i``, by ``restore_i``, by a flush of its
+thread that kills its branch, and by any flush with ``all`` set.
+
+A restore reads the RAM in the cycle of ``restore_i`` and writes the thread's map
+at the end of the next cycle. The allocation mask is freed in the cycle of
+``restore_i``. Rename of the thread can resume in the cycle after that.
+
+Interfaces
+----------
+
+==========================  ===  ===================================================
+Port                        Dir  Use
+==========================  ===  ===================================================
+``fe_valid_i``,             in   Front-end groups, one per thread
+``fe_count_i``,
+``fe_group_i``
+``fe_accept_o``             out  Micro-ops taken in R1, zero for every other thread
+``thread_block_i``          in   Threads that must not be renamed
+``rob_count_i``,            in   Registered ROB occupancy, counting groups dispatched
+``rob_free_rows_i``,             up to the previous cycle
+``rob_tail_room_i``
+``rob_alloc_i``             in   Sequence numbers of the slots of ``dispatch_o``
+``queue_free_i``,           in   Registered queue occupancy
+``alu_port_load_i``
+``wakeup_i``                in   Wakeup buses, marking registers ready
+``flush_i``                 in   Flushes, squashing R1 and R2 and killing checkpoints
+``commit_release_i``        in   Old registers freed by commit
+``walk_i``                  in   Walk-back step, written to the map and freed
+``restore_i``               in   Checkpoint restore of a mispredicted branch
+``cp_release_i``            in   Release of a correctly resolved branch's checkpoint
+``sq_rewind_i``,            in   Store index rewind on a flush, drained stores
+``sq_release_i``
+``dispatch_o``              out  The R2 group, valid only when not flushed
+``int_regs_o``,             out  Destinations in flight per thread
+``fp_regs_o``
+==========================  ===  ===================================================
+
+The cluster relies on these rules of its neighbours, and asserts most of them:
+
+* ``cp_release_i`` and ``restore_i`` name only active checkpoints. A release that
+  arrives after a flush killed the checkpoint is an error, because the
+  checkpoint can already belong to another branch.
+* A restore and a walk-back step never act on the same thread in one cycle, and
+  neither acts on a thread whose group is in R2.
+* ``thread_block_i[T]`` is high in the cycle of a restore of T and for the whole
+  of a walk-back of T, up to and including its last step.
+* A wakeup bus never carries a register that is dispatched in the same cycle.
+
+Verification
+------------
+
+The units carry concurrent assertions for their handshakes and invariants. The
+ones a verifier should know are:
+
+==========================  ============================================================
+Assertion                   Property
+==========================  ============================================================
+``AllocOnlyFree``           Every register handed out was free, checked against a shadow
+                            free set that is updated only by allocations and frees
+``FreeMatchesShadow``       Vector and buffer together hold exactly the shadow free set,
+                            so nothing is lost or duplicated in the buffer
+``NoDoubleFree``            No freed register was already free
+``MaskNeverFree``           No allocation mask holds a free register
+``IntMappedNotFree``,       No register in a map or in the dispatched group is free, so a
+``FpMappedNotFree``         register is exactly one of free, mapped or awaiting release
+``AtMostEightPerThread``    Checkpoints per thread
+``AcceptWithinCount``       ``fe_accept_o[T]`` never exceeds ``fe_count_i[T]``
+``NoDispatchInFlushCycle``  No group of a flushed thread is dispatched
+==========================  ============================================================
+
+Two testbenches exercise the cluster. Run them from the repository root:
+
+.. code-block:: text
+
+   bash dv/unit/free_list/run.sh
+   bash dv/unit/rename/run.sh
+
+The free-list test builds the integer and FP lists in the full and the
+two-thread configuration. On six named seeds it runs random allocation, free,
+checkpoint, restore and release traffic with resets in mid-traffic, drains the
+pool back to back down to the last register, frees many registers in one cycle,
+and frees twelve registers at the top, the bottom, in the middle and strided
+across the pool before taking them four per cycle. Its model, written in the
+testbench, checks the free set, every candidate, the per-thread counts and the
+offered count rule above in every cycle.
+
+The cluster test runs one thread with back-to-back groups and flushes taken
+while the next groups sit in R1 and R2, then four threads with random
+mispredicts (with and without a checkpoint), exceptions at the head, checkpoint
+exhaustion and walk-backs, each on five seeds. It checks every dispatched source,
+old destination, ready bit and store index against its own map model, and after
+a drain that every register has returned and the counts are zero. A bandwidth
+case checks that one thread of independent ALU micro-ops renames at least 780
+micro-ops in 200 cycles in the full configuration (it reaches 800). The
+two-thread configuration has only eight spare registers per class, so there the
+case only reports its rate.

@@ -1,0 +1,795 @@
+// Rename cluster directed testbench
+
+module tb_rename;
+  import ysmt_pkg::*;
+
+  localparam int unsigned IntFirstFree = 1 + (NumArchRegs - 1) * NumThreads;
+  localparam int unsigned FpFirstFree = NumArchRegs * NumThreads;
+  localparam int unsigned SeqSpace = 2 ** SeqW;
+  localparam int unsigned MaxErrorPrints = 10;
+
+  logic clk;
+  logic rst_n;
+
+  // Stimulus
+  logic [NumThreads-1:0] fe_valid;
+  count_t [NumThreads-1:0] fe_count;
+  fe_uop_t [NumThreads-1:0][Width-1:0] fe_group;
+  thread_mask_t thread_block;
+  logic [NumThreads-1:0][RobCountW-1:0] rob_count;
+  logic [RobRowW:0] rob_free_rows;
+  logic [NumThreads-1:0][RobBankW-1:0] rob_tail_room;
+  rob_alloc_t rob_alloc;
+  logic [NumQueues-1:0][QueueCountW-1:0] queue_free;
+  logic [2:0][QueueCountW-1:0] alu_port_load;
+  wakeup_t [NumWakeupBuses-1:0] wakeup;
+  flush_t [NumThreads-1:0] flush;
+  preg_release_t [Width-1:0] commit_release;
+  walk_t walk;
+  restore_t restore;
+  cp_release_t cp_release;
+  sq_rewind_t [NumThreads-1:0] sq_rewind;
+  logic [NumThreads-1:0] sq_release;
+
+  // Responses
+  count_t [NumThreads-1:0] fe_accept;
+  dispatch_t dispatch;
+  logic [NumThreads-1:0][PregW:0] int_regs;
+  logic [NumThreads-1:0][PregW:0] fp_regs;
+
+  ysmt_rename_dispatch dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .fe_valid_i      (fe_valid),
+      .fe_count_i      (fe_count),
+      .fe_group_i      (fe_group),
+      .fe_accept_o     (fe_accept),
+      .thread_block_i  (thread_block),
+      .rob_count_i     (rob_count),
+      .rob_free_rows_i (rob_free_rows),
+      .rob_tail_room_i (rob_tail_room),
+      .rob_alloc_i     (rob_alloc),
+      .queue_free_i    (queue_free),
+      .alu_port_load_i (alu_port_load),
+      .wakeup_i        (wakeup),
+      .flush_i         (flush),
+      .commit_release_i(commit_release),
+      .walk_i          (walk),
+      .restore_i       (restore),
+      .cp_release_i    (cp_release),
+      .sq_rewind_i     (sq_rewind),
+      .sq_release_i    (sq_release),
+      .dispatch_o      (dispatch),
+      .int_regs_o      (int_regs),
+      .fp_regs_o       (fp_regs)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reorder-buffer model entry
+  typedef struct {
+    int         seq;
+    longint     pc;
+    reg_class_e dst_class;
+    int         dst_arch;
+    int         dst;
+    int         dst_old;
+    bit         branch;
+    bit         has_cp;
+    int         cp_id;
+    bit         store;
+    bit         exception;
+    int         sq_idx;
+    int         ready_cycle;
+  } entry_t;
+
+  typedef struct {
+    int         cycle;
+    reg_class_e rclass;
+    int         tag;
+    int         thread;
+    int         seq;
+  } wake_t;
+
+  entry_t rob[NumThreads][$];
+  fe_uop_t fe_queue[NumThreads][$];
+  longint next_pc[NumThreads];
+  longint expect_pc[NumThreads];
+  int tail_seq[NumThreads];
+  int sq_count[NumThreads];
+  int sq_unreleased[NumThreads];
+  int model_int_map[NumThreads][NumArchRegs];
+  int model_fp_map[NumThreads][NumArchRegs];
+  bit int_held[NumIntPregs];
+  bit fp_held[NumFpPregs];
+  bit int_ready[NumIntPregs];
+  bit fp_ready[NumFpPregs];
+  wake_t wakes[$];
+  fe_uop_t fe_sent[$];
+  walk_slot_t walk_pending[$];
+  int walk_thread;
+  int blocked_until[NumThreads];
+
+  // Knobs and counters
+  int cycle;
+  int errors;
+  int test_errors;
+  int passed;
+  int failed;
+  thread_mask_t active;
+  int branch_rate;
+  int mispredict_rate;
+  int quick_mispredict;
+  int exception_rate;
+  bit front_end_on;
+  int idle_rate;
+  bit alu_only;
+  bit tight_queues;
+  int r2_squashes;
+  int renamed;
+  int dispatched;
+  int squashed_groups;
+  int restores;
+  int walks;
+  int no_cp_branches;
+
+  function automatic void report(string what, longint expected, longint seen);
+    errors++;
+    test_errors++;
+    if (test_errors <= MaxErrorPrints) begin
+      $display("  ERROR cycle %0d: %s, expected %0d, seen %0d", cycle, what, expected, seen);
+    end
+  endfunction
+
+  // Random micro-op on a small register set, so groups repeat destinations
+  function automatic fe_uop_t random_uop(int thread);
+    fe_uop_t uop;
+    int pick;
+    uop = '0;
+    uop.pc = next_pc[thread];
+    next_pc[thread] += 4;
+    uop.insn = $urandom;
+    uop.pred_npc = uop.pc + 4;
+    uop.src1_class = RegInt;
+    uop.src1 = areg_t'($urandom_range(6));
+    uop.src2_class = ($urandom_range(3) == 0) ? RegNone : RegInt;
+    uop.src2 = areg_t'($urandom_range(6));
+    uop.dst_class = RegInt;
+    uop.dst = areg_t'($urandom_range(6));
+    uop.uop_class = UopAlu;
+    pick = alu_only ? 50 : $urandom_range(99);
+    if (alu_only) uop.src1 = '0;
+    if (pick < branch_rate) begin
+      uop.uop_class = UopBranch;
+      uop.branch = 1'b1;
+      uop.dst_class = ($urandom_range(3) == 0) ? RegInt : RegNone;
+    end else if (pick < branch_rate + 10) begin
+      uop.uop_class = UopLoad;
+      uop.dst_class = ($urandom_range(1) == 0) ? RegInt : RegFp;
+    end else if (pick < branch_rate + 20) begin
+      uop.uop_class  = UopStore;
+      uop.dst_class  = RegNone;
+      uop.src2_class = ($urandom_range(1) == 0) ? RegInt : RegFp;
+    end else if (pick < branch_rate + 30) begin
+      uop.uop_class  = UopFp;
+      uop.src1_class = RegFp;
+      uop.src2_class = RegFp;
+      uop.dst_class  = RegFp;
+    end else if (pick < branch_rate + 35) begin
+      uop.uop_class = UopMul;
+    end else if (pick == 99) begin
+      uop.serialize = 1'b1;
+    end
+    if ($urandom_range(999) < exception_rate) begin
+      uop.exception = 1'b1;
+      uop.cause = CauseW'($urandom_range(15));
+    end
+    return uop;
+  endfunction
+
+  function automatic void model_reset();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      rob[thread].delete();
+      fe_queue[thread].delete();
+      next_pc[thread] = 64'h1000_0000 * (thread + 1);
+      expect_pc[thread] = next_pc[thread];
+      tail_seq[thread] = 0;
+      sq_count[thread] = 0;
+      sq_unreleased[thread] = 0;
+      blocked_until[thread] = 0;
+      model_int_map[thread][0] = 0;
+      for (int arch = 1; arch < NumArchRegs; arch++) begin
+        model_int_map[thread][arch] = 1 + (NumArchRegs - 1) * thread + arch - 1;
+      end
+      for (int arch = 0; arch < NumArchRegs; arch++) begin
+        model_fp_map[thread][arch] = NumArchRegs * thread + arch;
+      end
+    end
+    for (int preg = 0; preg < NumIntPregs; preg++) begin
+      int_held[preg]  = preg < IntFirstFree;
+      int_ready[preg] = 1'b1;
+    end
+    for (int preg = 0; preg < NumFpPregs; preg++) begin
+      fp_held[preg]  = preg < FpFirstFree;
+      fp_ready[preg] = 1'b1;
+    end
+    wakes.delete();
+    walk_pending.delete();
+  endfunction
+
+  function automatic int model_map(int thread, reg_class_e rclass, int arch);
+    return (rclass == RegFp) ? model_fp_map[thread][arch] : model_int_map[thread][arch];
+  endfunction
+
+  function automatic bit model_ready(reg_class_e rclass, int preg);
+    bit ready;
+    ready = (rclass == RegFp) ? fp_ready[preg] : int_ready[preg];
+    for (int bus = 0; bus < NumWakeupBuses; bus++) begin
+      if (wakeup[bus].valid && wakeup[bus].rclass == rclass && int'(wakeup[bus].tag) == preg) begin
+        ready = 1'b1;
+      end
+    end
+    return ready;
+  endfunction
+
+  function automatic int rob_total();
+    int total = 0;
+    for (int thread = 0; thread < NumThreads; thread++) total += rob[thread].size();
+    return total;
+  endfunction
+
+  // Drive the registered views of the neighbours
+  function automatic void drive_neighbours();
+    int total;
+    total = rob_total();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      rob_count[thread] = RobCountW'(rob[thread].size());
+      rob_tail_room[thread] = '0;
+    end
+    rob_free_rows = (total + 4 * NumThreads >= RobEntries) ? '0 :
+        (RobRowW + 1)'((RobEntries - total) / RobBanks - NumThreads);
+    queue_free[QueueIq0] = QueueCountW'(Iq0Entries);
+    queue_free[QueueIq1] = QueueCountW'(Iq1Entries);
+    queue_free[QueueMq] = QueueCountW'(MqEntries);
+    queue_free[QueueFq] = QueueCountW'(FqEntries);
+    alu_port_load = '0;
+    if (tight_queues) begin
+      if ($urandom_range(3) == 0) queue_free[QueueIq0] = QueueCountW'($urandom_range(6));
+      if ($urandom_range(3) == 0) queue_free[QueueMq] = QueueCountW'($urandom_range(6));
+      for (int alu = 0; alu < 3; alu++) alu_port_load[alu] = QueueCountW'($urandom_range(8));
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      fe_valid[thread] = 1'b0;
+      fe_count[thread] = '0;
+      fe_group[thread] = '0;
+      if (front_end_on && active[thread]) begin
+        while (fe_queue[thread].size() < Width) fe_queue[thread].push_back(random_uop(thread));
+      end
+      if (fe_queue[thread].size() != 0 && $urandom_range(99) >= idle_rate) begin
+        fe_valid[thread] = 1'b1;
+        fe_count[thread] = count_t'((fe_queue[thread].size() < Width) ? fe_queue[thread].size() :
+                                                                       Width);
+        for (int slot = 0; slot < int'(fe_count[thread]); slot++) begin
+          fe_group[thread][slot] = fe_queue[thread][slot];
+        end
+      end
+    end
+  endfunction
+
+  // Drive this cycle's wakeup buses
+  function automatic void drive_wakeups();
+    int bus;
+    wakeup = '0;
+    bus = 0;
+    for (int index = 0; index < wakes.size() && bus < NumWakeupBuses; index++) begin
+      if (wakes[index].cycle <= cycle) begin
+        wakeup[bus].valid = 1'b1;
+        wakeup[bus].rclass = wakes[index].rclass;
+        wakeup[bus].tag = PregW'(wakes[index].tag);
+        wakeup[bus].thread = ThreadW'(wakes[index].thread);
+        wakeup[bus].seq = SeqW'(wakes[index].seq);
+        wakes.delete(index);
+        index--;
+        bus++;
+      end
+    end
+  endfunction
+
+  // Check the group dispatched this cycle against the model and record it
+  function automatic void check_dispatch();
+    int thread;
+    int sq_idx;
+    if (!dispatch.valid) return;
+    thread = dispatch.thread;
+    sq_idx = sq_count[thread];
+    dispatched++;
+    for (int slot = 0; slot < Width; slot++) begin
+      disp_uop_t uop;
+      entry_t entry;
+      reg_class_e sources[2];
+      int source_preg[2];
+      bit source_ready[2];
+      uop = dispatch.slot[slot];
+      if (!uop.valid) continue;
+      if (uop.pc != expect_pc[thread]) report("dispatched pc", expect_pc[thread], uop.pc);
+      expect_pc[thread] = uop.pc + 4;
+      if (int'(uop.sq_idx) != sq_idx % (2 * SqEntries)) report("store index", sq_idx, uop.sq_idx);
+
+      // Sources produced inside the group are never ready
+      sources[0] = uop.src1_class;
+      sources[1] = uop.src2_class;
+      source_preg[0] = uop.src1;
+      source_preg[1] = uop.src2;
+      source_ready[0] = uop.src1_ready;
+      source_ready[1] = uop.src2_ready;
+      for (int source = 0; source < 2; source++) begin
+        bit local_source;
+        bit expected;
+        if (sources[source] == RegNone) continue;
+        local_source = 1'b0;
+        for (int older = 0; older < slot; older++) begin
+          if (dispatch.slot[older].dst_class == sources[source] &&
+              dispatch.slot[older].dst == source_preg[source]) begin
+            local_source = 1'b1;
+          end
+        end
+        expected = !local_source && model_ready(sources[source], source_preg[source]);
+        if (source_ready[source] != expected) begin
+          report($sformatf("slot %0d source %0d ready", slot, source), expected,
+                 source_ready[source]);
+        end
+      end
+
+      // Destination takes a register nobody holds
+      entry.seq = (tail_seq[thread] + slot) % SeqSpace;
+      entry.pc = uop.pc;
+      entry.dst_class = uop.dst_class;
+      entry.dst_arch = uop.dst_arch;
+      entry.dst = uop.dst;
+      entry.dst_old = 0;
+      entry.branch = uop.branch;
+      entry.has_cp = uop.has_cp;
+      entry.cp_id = uop.cp_id;
+      entry.store = uop.uop_class == UopStore && !uop.exception;
+      entry.exception = uop.exception;
+      entry.sq_idx = sq_idx;
+      entry.ready_cycle = cycle + 2 + $urandom_range(6);
+      if (uop.branch && !uop.exception && !uop.has_cp) no_cp_branches++;
+      if (uop.dst_class != RegNone) begin
+        if (uop.dst_class == RegInt && uop.dst_arch == '0) report("x0 renamed", 0, slot);
+        if (uop.dst_class == RegInt ? int_held[uop.dst] : fp_held[uop.dst]) begin
+          report("destination register already held", 0, uop.dst);
+        end
+        entry.dst_old = model_map(thread, uop.dst_class, uop.dst_arch);
+        if (int'(uop.dst_old) != entry.dst_old)
+          report("old destination", entry.dst_old, uop.dst_old);
+        if (uop.dst_class == RegInt) begin
+          int_held[uop.dst] = 1'b1;
+          model_int_map[thread][uop.dst_arch] = uop.dst;
+        end else begin
+          fp_held[uop.dst] = 1'b1;
+          model_fp_map[thread][uop.dst_arch] = uop.dst;
+        end
+        wakes.push_back('{cycle: entry.ready_cycle - 1, rclass: uop.dst_class, tag: uop.dst,
+                        thread: thread, seq: entry.seq});
+      end
+      if (entry.store) sq_idx++;
+      rob[thread].push_back(entry);
+    end
+  endfunction
+
+  // Check the sources' expected mapping before the group updates the model
+  function automatic void check_sources();
+    int thread;
+    int int_map[NumArchRegs];
+    int fp_map [NumArchRegs];
+    if (!dispatch.valid) return;
+    thread = dispatch.thread;
+    for (int arch = 0; arch < NumArchRegs; arch++) begin
+      int_map[arch] = model_int_map[thread][arch];
+      fp_map[arch]  = model_fp_map[thread][arch];
+    end
+    for (int slot = 0; slot < Width; slot++) begin
+      disp_uop_t uop;
+      fe_uop_t   source;
+      uop = dispatch.slot[slot];
+      if (!uop.valid) continue;
+      source = '0;
+      foreach (fe_sent[index]) begin
+        if (fe_sent[index].pc == uop.pc) source = fe_sent[index];
+      end
+      if (source.pc != uop.pc) begin
+        report("dispatched micro-op was never accepted", 0, uop.pc);
+        continue;
+      end
+      if (source.src1_class != RegNone && !(source.exception)) begin
+        int expected = (source.src1_class == RegFp) ? fp_map[source.src1] : int_map[source.src1];
+        if (int'(uop.src1) != expected)
+          report($sformatf("slot %0d source 1", slot), expected, uop.src1);
+      end
+      if (source.src2_class != RegNone && !(source.exception)) begin
+        int expected = (source.src2_class == RegFp) ? fp_map[source.src2] : int_map[source.src2];
+        if (int'(uop.src2) != expected)
+          report($sformatf("slot %0d source 2", slot), expected, uop.src2);
+      end
+      if (uop.dst_class == RegInt) int_map[uop.dst_arch] = uop.dst;
+      if (uop.dst_class == RegFp) fp_map[uop.dst_arch] = uop.dst;
+    end
+  endfunction
+
+  // Kill everything of a thread younger than an entry, youngest first
+  function automatic void kill_younger(int thread, int keep, bit use_walk);
+    while (rob[thread].size() > keep) begin
+      entry_t entry;
+      entry = rob[thread].pop_back();
+      if (entry.dst_class != RegNone) begin
+        if (entry.dst_class == RegInt) begin
+          int_held[entry.dst] = 1'b0;
+          model_int_map[thread][entry.dst_arch] = entry.dst_old;
+        end else begin
+          fp_held[entry.dst] = 1'b0;
+          model_fp_map[thread][entry.dst_arch] = entry.dst_old;
+        end
+        if (use_walk) begin
+          walk_pending.push_back('{valid: 1'b1, rclass: entry.dst_class,
+                                 arch: areg_t'(entry.dst_arch), old_preg: PregW'(entry.dst_old),
+                                 new_preg: PregW'(entry.dst)});
+        end
+      end
+      if (entry.store) sq_count[thread]--;
+    end
+    for (int index = 0; index < wakes.size(); index++) begin
+      if (wakes[index].thread == thread) begin
+        bit live = 1'b0;
+        foreach (rob[thread][entry]) begin
+          if (rob[thread][entry].seq == wakes[index].seq) live = 1'b1;
+        end
+        if (!live) begin
+          wakes.delete(index);
+          index--;
+        end
+      end
+    end
+    fe_queue[thread].delete();
+    next_pc[thread] += 64'h10_0000;
+    expect_pc[thread] = next_pc[thread];
+  endfunction
+
+  // Take a mispredict or an exception flush on one thread
+  function automatic void take_flush();
+    int thread;
+    int choices[$];
+    if (walk_pending.size() != 0) return;
+    for (int index = 0; index < NumThreads; index++) begin
+      if (blocked_until[index] < cycle && rob[index].size() != 0) choices.push_back(index);
+    end
+    if (choices.size() == 0) return;
+    thread = choices[$urandom_range(choices.size()-1)];
+
+    // An exception at the head flushes the whole thread
+    if (rob[thread][0].exception) begin
+      flush[thread].valid = 1'b1;
+      flush[thread].all = 1'b1;
+      flush[thread].boundary = SeqW'(rob[thread][0].seq);
+      sq_rewind[thread].valid = 1'b1;
+      sq_rewind[thread].sq_idx = SqIdxW'(rob[thread][0].sq_idx);
+      tail_seq[thread] = rob[thread][0].seq;
+      kill_younger(thread, 0, 1'b1);
+      walks++;
+      walk_thread = thread;
+      blocked_until[thread] = cycle + (walk_pending.size() + Width - 1) / Width;
+      thread_block[thread] = 1'b1;
+      return;
+    end
+
+    // Pick an in-flight branch, early ones most of the time
+    for (int index = rob[thread].size() - 1; index >= 0; index--) begin
+      if (rob[thread][index].branch && !rob[thread][index].exception && ($urandom_range(
+              99
+          ) < mispredict_rate ||
+              (quick_mispredict != 0 && index == rob[thread].size() - 1 && $urandom_range(
+              99
+          ) < quick_mispredict))) begin
+        entry_t branch;
+        branch = rob[thread][index];
+        flush[thread].valid = 1'b1;
+        flush[thread].all = 1'b0;
+        flush[thread].boundary = SeqW'((branch.seq + 1) % SeqSpace);
+        sq_rewind[thread].valid = 1'b1;
+        sq_rewind[thread].sq_idx = SqIdxW'(branch.sq_idx % (2 * SqEntries));
+        kill_younger(thread, index + 1, !branch.has_cp);
+        tail_seq[thread] = (branch.seq + 1) % SeqSpace;
+        thread_block[thread] = 1'b1;
+        if (branch.has_cp) begin
+          restore.valid = 1'b1;
+          restore.thread = ThreadW'(thread);
+          restore.cp_id = CpIdW'(branch.cp_id);
+          rob[thread][index].has_cp = 1'b0;
+          blocked_until[thread] = cycle;
+          restores++;
+        end else begin
+          walks++;
+          walk_thread = thread;
+          blocked_until[thread] = cycle + (walk_pending.size() + Width - 1) / Width;
+        end
+        return;
+      end
+    end
+  endfunction
+
+  // Commit completed entries of one thread from its head
+  function automatic void take_commit();
+    int thread;
+    int choices[$];
+    int slot;
+    for (int index = 0; index < NumThreads; index++) begin
+      if (!flush[index].valid && blocked_until[index] < cycle && rob[index].size() != 0) begin
+        choices.push_back(index);
+      end
+    end
+    if (choices.size() == 0) return;
+    thread = choices[$urandom_range(choices.size()-1)];
+    slot   = 0;
+    while (slot < Width && rob[thread].size() != 0 && rob[thread][0].ready_cycle <= cycle &&
+           !rob[thread][0].exception) begin
+      entry_t entry;
+      entry = rob[thread].pop_front();
+      if (entry.dst_class != RegNone) begin
+        commit_release[slot].valid  = 1'b1;
+        commit_release[slot].rclass = entry.dst_class;
+        commit_release[slot].preg   = PregW'(entry.dst_old);
+        if (entry.dst_class == RegInt) int_held[entry.dst_old] = 1'b0;
+        else fp_held[entry.dst_old] = 1'b0;
+      end
+      if (entry.store) sq_unreleased[thread]++;
+      slot++;
+      if (entry.has_cp) begin
+        cp_release.valid = 1'b1;
+        cp_release.cp_id = CpIdW'(entry.cp_id);
+        break;
+      end
+    end
+  endfunction
+
+  // Step one walk-back slot group, youngest first
+  function automatic void take_walk();
+    if (walk_pending.size() == 0) return;
+    walk.valid  = 1'b1;
+    walk.thread = ThreadW'(walk_thread);
+    for (int slot = 0; slot < Width && walk_pending.size() != 0; slot++) begin
+      walk.slot[slot] = walk_pending.pop_front();
+    end
+    thread_block[walk_thread] = 1'b1;
+  endfunction
+
+  // One cycle of the environment
+  task automatic step();
+    @(negedge clk);
+    flush = '0;
+    restore = '0;
+    walk = '0;
+    cp_release = '0;
+    commit_release = '0;
+    sq_rewind = '0;
+    sq_release = '0;
+    thread_block = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (blocked_until[thread] >= cycle) thread_block[thread] = 1'b1;
+      if (sq_unreleased[thread] != 0 && $urandom_range(1) == 0) begin
+        sq_release[thread] = 1'b1;
+        sq_unreleased[thread]--;
+      end
+    end
+    drive_wakeups();
+    take_walk();
+    if ($urandom_range(99) < 30) take_flush();
+    take_commit();
+    for (int slot = 0; slot < Width; slot++) begin
+      rob_alloc.seq[slot] = SeqW'((tail_seq[dispatch.thread] + slot) % SeqSpace);
+      rob_alloc.rob_idx[slot] = '0;
+    end
+    #1;
+
+    // Sample the engine's answers to this cycle's inputs
+    if (dispatch.valid && flush[dispatch.thread].valid) report("dispatch in its flush cycle", 0, 1);
+    if (dut.u_rename.r2_valid_q && flush[dut.u_rename.r2_thread_q].valid) r2_squashes++;
+    check_sources();
+    check_dispatch();
+    if (dispatch.valid) begin
+      int count = 0;
+      for (int slot = 0; slot < Width; slot++) count += dispatch.slot[slot].valid;
+      renamed += count;
+      tail_seq[dispatch.thread] = (tail_seq[dispatch.thread] + count) % SeqSpace;
+      for (int slot = 0; slot < Width; slot++) begin
+        if (dispatch.slot[slot].valid && dispatch.slot[slot].uop_class == UopStore &&
+            !dispatch.slot[slot].exception) begin
+          sq_count[dispatch.thread]++;
+        end
+      end
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (fe_accept[thread] > fe_count[thread])
+        report("accept above count", fe_count[thread], fe_accept[thread]);
+      if (flush[thread].valid && fe_accept[thread] != '0)
+        report("accept in flush cycle", 0, fe_accept[thread]);
+      for (int slot = 0; slot < int'(fe_accept[thread]); slot++) begin
+        fe_sent.push_back(fe_queue[thread].pop_front());
+      end
+    end
+    while (fe_sent.size() > 64) void'(fe_sent.pop_front());
+
+    // Registers woken this cycle are ready from the next one
+    for (int bus = 0; bus < NumWakeupBuses; bus++) begin
+      if (wakeup[bus].valid) begin
+        if (wakeup[bus].rclass == RegInt) int_ready[wakeup[bus].tag] = 1'b1;
+        else fp_ready[wakeup[bus].tag] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < Width; slot++) begin
+      if (dispatch.slot[slot].valid && dispatch.slot[slot].dst_class == RegInt) begin
+        int_ready[dispatch.slot[slot].dst] = 1'b0;
+      end
+      if (dispatch.slot[slot].valid && dispatch.slot[slot].dst_class == RegFp) begin
+        fp_ready[dispatch.slot[slot].dst] = 1'b0;
+      end
+    end
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    check_maps();
+    drive_neighbours();
+  endtask
+
+  // Compare the engine's maps with the model once recovery has landed
+  function automatic void check_maps();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (blocked_until[thread] + 1 >= cycle) continue;
+      for (int arch = 0; arch < NumArchRegs; arch++) begin
+        if (int'(dut.int_map[thread][arch]) != model_int_map[thread][arch]) begin
+          report($sformatf("thread %0d map of x%0d", thread, arch), model_int_map[thread][arch],
+                 dut.int_map[thread][arch]);
+        end
+        if (int'(dut.fp_map[thread][arch]) != model_fp_map[thread][arch]) begin
+          report($sformatf("thread %0d map of f%0d", thread, arch), model_fp_map[thread][arch],
+                 dut.fp_map[thread][arch]);
+        end
+      end
+    end
+  endfunction
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    model_reset();
+    flush = '0;
+    restore = '0;
+    walk = '0;
+    cp_release = '0;
+    commit_release = '0;
+    sq_rewind = '0;
+    sq_release = '0;
+    thread_block = '0;
+    wakeup = '0;
+    rob_alloc = '0;
+    front_end_on = 1'b0;
+    drive_neighbours();
+    repeat (3) begin
+      @(negedge clk);
+      if (dispatch.valid || fe_accept != '0) report("transfer in reset", 0, 1);
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (dispatch.valid || fe_accept != '0) report("transfer in the first cycle after reset", 0, 1);
+  endtask
+
+  // Stop the front end, retire everything and check that every register came back
+  task automatic drain_and_check(string name);
+    front_end_on = 1'b0;
+    for (int thread = 0; thread < NumThreads; thread++) fe_queue[thread].delete();
+    fe_valid = '0;
+    mispredict_rate = 0;
+    quick_mispredict = 0;
+    repeat (400) step();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (rob[thread].size() != 0)
+        report($sformatf("thread %0d not drained", thread), 0, rob[thread].size());
+      if (int_regs[thread] != '0)
+        report($sformatf("integer registers of thread %0d", thread), 0, int_regs[thread]);
+      if (fp_regs[thread] != '0)
+        report($sformatf("FP registers of thread %0d", thread), 0, fp_regs[thread]);
+    end
+    if ($countones(dut.int_free) != NumIntPregs - IntFirstFree) begin
+      report("free integer registers after drain", NumIntPregs - IntFirstFree, $countones(
+             dut.int_free));
+    end
+    if ($countones(dut.fp_free) != NumFpPregs - FpFirstFree) begin
+      report("free FP registers after drain", NumFpPregs - FpFirstFree, $countones(dut.fp_free));
+    end
+    if (test_errors == 0) begin
+      passed++;
+      $display(
+          "  pass %s: %0d groups, %0d squashed in R2, %0d restores, %0d walks, %0d branches without checkpoint",
+          name, dispatched, r2_squashes, restores, walks, no_cp_branches);
+    end else begin
+      failed++;
+      $display("  FAIL %s (%0d errors)", name, test_errors);
+    end
+  endtask
+
+  task automatic begin_test(string name, int seed, thread_mask_t threads);
+    $display("test %s seed %0d", name, seed);
+    void'($urandom(seed));
+    test_errors = 0;
+    dispatched = 0;
+    restores = 0;
+    walks = 0;
+    no_cp_branches = 0;
+    r2_squashes = 0;
+    renamed = 0;
+    idle_rate = 10;
+    tight_queues = 1'b1;
+    apply_reset();
+    active = threads;
+    front_end_on = 1'b1;
+  endtask
+
+  int seeds[] = '{3, 11, 97, 2024, 31337};
+
+  // Rename bandwidth of one thread of independent ALU micro-ops
+  task automatic test_bandwidth(int seed);
+    int start;
+    begin_test("bandwidth", seed, thread_mask_t'(1));
+    branch_rate = 0;
+    mispredict_rate = 0;
+    quick_mispredict = 0;
+    exception_rate = 0;
+    alu_only = 1'b1;
+    idle_rate = 0;
+    tight_queues = 1'b0;
+    repeat (20) step();
+    start = renamed;
+    repeat (200) step();
+    $display("  %0d micro-ops renamed in 200 cycles", renamed - start);
+    // The two-thread build has too few spare registers to sustain the rate
+    if (IntSpare >= 64 && renamed - start < 780) begin
+      report("micro-ops renamed in 200 cycles", 780, renamed - start);
+    end
+    alu_only = 1'b0;
+    drain_and_check("bandwidth");
+  endtask
+
+  initial begin
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    branch_rate = 15;
+    mispredict_rate = 0;
+    quick_mispredict = 0;
+    exception_rate = 0;
+    test_bandwidth(seeds[0]);
+    foreach (seeds[index]) begin
+      // One thread, back-to-back groups, flushes while younger groups sit in R1 and R2
+      begin_test("flush in R1 and R2", seeds[index], thread_mask_t'(1));
+      branch_rate = 25;
+      mispredict_rate = 0;
+      quick_mispredict = 60;
+      exception_rate = 0;
+      repeat (2000) step();
+      drain_and_check("flush in R1 and R2");
+
+      // Every thread, random flushes, exceptions and checkpoint exhaustion
+      begin_test("threads", seeds[index], '1);
+      branch_rate = 30;
+      mispredict_rate = 3;
+      quick_mispredict = 20;
+      exception_rate = 5;
+      repeat (3000) step();
+      drain_and_check("threads");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

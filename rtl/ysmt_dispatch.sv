@@ -1,0 +1,642 @@
+// Thread choice and group admission
+
+`include "ysmt_assert.svh"
+
+module ysmt_dispatch
+  import ysmt_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Front-end channels
+    input  logic    [NumThreads-1:0]            fe_valid_i,
+    input  count_t  [NumThreads-1:0]            fe_count_i,
+    input  fe_uop_t [NumThreads-1:0][Width-1:0] fe_group_i,
+    output count_t  [NumThreads-1:0]            fe_accept_o,
+
+    // Occupancy and thread state
+    input thread_mask_t                                   thread_block_i,
+    input logic         [NumThreads-1:0][  RobCountW-1:0] rob_count_i,
+    input logic         [     RobRowW:0]                  rob_free_rows_i,
+    input logic         [NumThreads-1:0][   RobBankW-1:0] rob_tail_room_i,
+    input logic         [ NumQueues-1:0][QueueCountW-1:0] queue_free_i,
+    input logic         [           2:0][QueueCountW-1:0] alu_port_load_i,
+    input count_t                                         int_free_next_i,
+    input count_t                                         fp_free_next_i,
+    input logic                                           int_free_any_i,
+    input logic                                           fp_free_any_i,
+
+    // Flushes and store-queue credits
+    input flush_t     [NumThreads-1:0] flush_i,
+    input sq_rewind_t [NumThreads-1:0] sq_rewind_i,
+    input logic       [NumThreads-1:0] sq_release_i,
+
+    // Admitted group in R1
+    output logic                r1_valid_o,
+    output thread_t             r1_thread_o,
+    output count_t              r1_count_o,
+    output fe_uop_t [Width-1:0] r1_uop_o,
+    output port_e   [Width-1:0] r1_port_o,
+    output logic    [Width-1:0] r1_int_dst_o,
+    output logic    [Width-1:0] r1_fp_dst_o,
+    output count_t              r1_int_alloc_o,
+    output count_t              r1_fp_alloc_o,
+
+    // Store index of the next store of each thread, for R2
+    output sq_idx_t [NumThreads-1:0] sq_tail_o
+);
+
+  localparam int unsigned NumAluPorts = 3;
+  localparam int unsigned InflightW = RobCountW + 1;
+
+  // Equal loads go to ALU0, then ALU1, then ALU/BR
+  localparam int unsigned AluTieRank[NumAluPorts] = '{0, 2, 1};
+
+  typedef logic [InflightW-1:0] inflight_t;
+
+  // Per-thread allowances of 0 to Width units
+  typedef struct packed {
+    count_t                 rob;
+    count_t                 int_regs;
+    count_t                 fp_regs;
+    count_t [NumQueues-1:0] queue_entries;
+    count_t                 store;
+    logic                   serial;
+  } allow_t;
+
+  // Resources with room for at least one more unit next cycle
+  typedef struct packed {
+    logic                 rob;
+    logic                 int_regs;
+    logic                 fp_regs;
+    logic [NumQueues-1:0] queue_entries;
+    logic                 store;
+    logic                 serial;
+  } room_t;
+
+  // Resources one micro-op needs
+  typedef struct packed {
+    logic                 int_dst;
+    logic                 fp_dst;
+    logic                 store;
+    logic                 branch;
+    logic                 serialize;
+    logic                 alu;
+    logic [NumQueues-1:0] queue_entries;
+  } need_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The decode helpers take whole structs and read a few fields of each
+  function automatic port_e uop_port(fe_uop_t uop, port_e alu_port);
+    port_e port;
+    if (uop.exception) begin
+      port = PortNone;
+    end else if (uop.serialize || uop.wfi) begin
+      port = PortAluBr;
+    end else begin
+      unique case (uop.uop_class)
+        UopAlu:         port = alu_port;
+        UopBranch:      port = PortAluBr;
+        UopMul, UopDiv: port = PortMdu;
+        UopLoad:        port = PortLoad;
+        UopStore:       port = PortStore;
+        UopFp:          port = PortFp;
+        default:        port = PortNone;
+      endcase
+    end
+    return port;
+  endfunction
+
+  function automatic need_t uop_need(fe_uop_t uop, port_e port);
+    need_t need;
+    need.int_dst = !uop.exception && uop.dst_class == RegInt && uop.dst != '0;
+    need.fp_dst = !uop.exception && uop.dst_class == RegFp;
+    need.store = !uop.exception && uop.uop_class == UopStore;
+    need.branch = !uop.exception && uop.branch;
+    need.serialize = !uop.exception && (uop.serialize || uop.wfi);
+    need.alu = port == PortAlu0 || port == PortAluBr || port == PortAlu1;
+    need.queue_entries = '0;
+    if (port != PortNone) begin
+      need.queue_entries[port_queue(port)] = 1'b1;
+    end
+    return need;
+  endfunction
+
+  // A micro-op with these needs fits where every needed resource has room
+  function automatic logic need_fits(need_t need, room_t room);
+    logic fits;
+    fits = room.rob;
+    fits &= !need.int_dst || room.int_regs;
+    fits &= !need.fp_dst || room.fp_regs;
+    fits &= !need.store || room.store;
+    fits &= !need.serialize || room.serial;
+    for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+      fits &= !need.queue_entries[queue_id] || room.queue_entries[queue_id];
+    end
+    return fits;
+  endfunction
+
+  // Every resource has room, for a thread whose next micro-op is not known yet
+  function automatic logic room_any(room_t room);
+    return room.rob && room.int_regs && room.fp_regs && room.store && (&room.queue_entries);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Clamp a remaining count to 0..Width
+  function automatic count_t clamp_allow(logic signed [QueueCountW+1:0] remaining);
+    count_t allow;
+    if (remaining < 0) begin
+      allow = '0;
+    end else if (remaining > (QueueCountW + 2)'(Width)) begin
+      allow = count_t'(Width);
+    end else begin
+      allow = count_t'(remaining);
+    end
+    return allow;
+  endfunction
+
+  // Chosen thread, allowances, R2 summary, ALU order, pointers
+  logic sel_valid_q;
+  thread_t sel_thread_q;
+  thread_t rotate_q;
+  allow_t [NumThreads-1:0] allow_q;
+  allow_t [NumThreads-1:0] allow_d;
+  port_e [NumAluPorts-1:0] alu_order_q;
+  port_e [NumAluPorts-1:0] alu_order_d;
+  logic r2_valid_q;
+  thread_t r2_thread_q;
+  count_t r2_count_q;
+  count_t [NumQueues-1:0] r2_queue_q;
+  count_t r2_store_q;
+  count_t [NumAluPorts-1:0] r2_alu_q;
+  thread_mask_t serial_q;
+  sq_idx_t [NumThreads-1:0] sq_tail_q;
+  sq_idx_t [NumThreads-1:0] sq_head_q;
+
+  // Read the chosen thread's group
+  thread_t r1_thread;
+  fe_uop_t [Width-1:0] group;
+  logic [Width-1:0] present;
+  logic r1_enable;
+
+  assign r1_thread = sel_thread_q;
+  assign group = fe_group_i[r1_thread];
+  assign r1_enable = sel_valid_q && fe_valid_i[r1_thread] && !thread_block_i[r1_thread] &&
+      !flush_i[r1_thread].valid;
+
+  always_comb begin
+    for (int slot = 0; slot < Width; slot++) begin
+      present[slot] = r1_enable && (32'(fe_count_i[r1_thread]) > slot);
+    end
+  end
+
+  // Bind ports, ALU micro-ops in the precomputed order
+  port_e [Width-1:0] port;
+  need_t [Width-1:0] need;
+
+  always_comb begin
+    int unsigned alu_index;
+    alu_index = 0;
+    for (int slot = 0; slot < Width; slot++) begin
+      port[slot] = uop_port(group[slot], alu_order_q[alu_index]);
+      need[slot] = uop_need(group[slot], port[slot]);
+      if (group[slot].uop_class == UopAlu && !group[slot].exception && !group[slot].serialize &&
+          !group[slot].wfi) begin
+        alu_index = (alu_index == NumAluPorts - 1) ? 0 : alu_index + 1;
+      end
+    end
+  end
+
+  // Admit the longest prefix that fits the registered allowances
+  allow_t allow;
+  logic [Width-1:0] fit;
+  logic [Width-1:0] accept;
+  count_t accept_count;
+
+  assign allow = allow_q[r1_thread];
+
+  always_comb begin
+    count_t int_sum;
+    count_t fp_sum;
+    count_t store_sum;
+    count_t branch_sum;
+    count_t [NumQueues-1:0] queue_sum;
+    int_sum = '0;
+    fp_sum = '0;
+    store_sum = '0;
+    branch_sum = '0;
+    queue_sum = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      int_sum = int_sum + count_t'(need[slot].int_dst);
+      fp_sum = fp_sum + count_t'(need[slot].fp_dst);
+      store_sum = store_sum + count_t'(need[slot].store);
+      branch_sum = branch_sum + count_t'(need[slot].branch);
+      fit[slot] = present[slot] && count_t'(slot + 1) <= allow.rob && int_sum <= allow.int_regs &&
+          fp_sum <= allow.fp_regs && store_sum <= allow.store && branch_sum <= count_t'(1);
+      for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+        queue_sum[queue_id] = queue_sum[queue_id] + count_t'(need[slot].queue_entries[queue_id]);
+        fit[slot] &= queue_sum[queue_id] <= allow.queue_entries[queue_id];
+      end
+      if (slot == 0) begin
+        fit[slot] &= !need[slot].serialize || allow.serial;
+      end else begin
+        fit[slot] &= !need[slot].serialize && !need[0].serialize;
+      end
+    end
+  end
+
+  always_comb begin
+    logic prefix;
+    prefix = 1'b1;
+    accept_count = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      prefix = prefix && fit[slot];
+      accept[slot] = prefix;
+      accept_count = accept_count + count_t'(prefix);
+    end
+  end
+
+  // Count what the admitted prefix takes
+  count_t take_int;
+  count_t take_fp;
+  count_t take_store;
+  count_t [NumQueues-1:0] take_queue;
+  count_t [NumAluPorts-1:0] take_alu;
+
+  always_comb begin
+    take_int = '0;
+    take_fp = '0;
+    take_store = '0;
+    take_queue = '0;
+    take_alu = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (accept[slot]) begin
+        take_int = take_int + count_t'(need[slot].int_dst);
+        take_fp = take_fp + count_t'(need[slot].fp_dst);
+        take_store = take_store + count_t'(need[slot].store);
+        for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+          take_queue[queue_id] = take_queue[queue_id] + count_t'(need[slot].queue_entries[queue_id]);
+        end
+        for (int alu = 0; alu < NumAluPorts; alu++) begin
+          take_alu[alu] = take_alu[alu] + count_t'(port[slot] == port_e'(alu));
+        end
+      end
+    end
+  end
+
+  // Outputs of R1
+  assign r1_valid_o = accept_count != '0;
+  assign r1_thread_o = r1_thread;
+  assign r1_count_o = accept_count;
+  assign r1_uop_o = group;
+  assign r1_port_o = port;
+  assign r1_int_alloc_o = take_int;
+  assign r1_fp_alloc_o = take_fp;
+
+  always_comb begin
+    for (int slot = 0; slot < Width; slot++) begin
+      r1_int_dst_o[slot] = need[slot].int_dst;
+      r1_fp_dst_o[slot]  = need[slot].fp_dst;
+    end
+    fe_accept_o = '0;
+    fe_accept_o[r1_thread] = accept_count;
+  end
+
+  // Compare ALU port loads with the R2 group before the R1 group is known
+  typedef logic signed [QueueCountW+2:0] load_diff_t;
+  typedef logic signed [WidthCountW+1:0] small_diff_t;
+
+  small_diff_t [NumAluPorts-1:0][NumAluPorts-1:0] load_diff;
+
+  always_comb begin
+    load_diff_t diff;
+    for (int alu = 0; alu < NumAluPorts; alu++) begin
+      for (int other = 0; other < NumAluPorts; other++) begin
+        diff = load_diff_t'(alu_port_load_i[alu]) + load_diff_t'(r2_alu_q[alu]) -
+            load_diff_t'(alu_port_load_i[other]) - load_diff_t'(r2_alu_q[other]);
+
+        // Saturate past the largest difference the R1 group can make
+        if (diff > load_diff_t'(Width)) begin
+          load_diff[alu][other] = small_diff_t'(Width + 1);
+        end else if (diff < -load_diff_t'(Width)) begin
+          load_diff[alu][other] = -small_diff_t'(Width + 1);
+        end else begin
+          load_diff[alu][other] = small_diff_t'(diff);
+        end
+      end
+    end
+  end
+
+  // Count the R1 group's ALU bindings as presented, to keep admission off this path
+  count_t [NumAluPorts-1:0] present_alu;
+
+  always_comb begin
+    present_alu = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      for (int alu = 0; alu < NumAluPorts; alu++) begin
+        if (present[slot] && port[slot] == port_e'(alu)) begin
+          present_alu[alu] = present_alu[alu] + count_t'(1);
+        end
+      end
+    end
+  end
+
+  // Order the ALU ports for the next group, lowest load first
+  always_comb begin
+    small_diff_t take_diff;
+    int unsigned position;
+    alu_order_d = alu_order_q;
+    for (int alu = 0; alu < NumAluPorts; alu++) begin
+      position = 0;
+      for (int other = 0; other < NumAluPorts; other++) begin
+        take_diff = small_diff_t'(present_alu[other]) - small_diff_t'(present_alu[alu]);
+        if (load_diff[alu][other] > take_diff || (load_diff[alu][other] == take_diff &&
+                                                  AluTieRank[other] < AluTieRank[alu])) begin
+          position++;
+        end
+      end
+      alu_order_d[position] = port_e'(alu);
+    end
+  end
+
+  // Take the R2 group off the registered counts
+  typedef logic signed [QueueCountW+1:0] left_t;
+
+  logic [NumThreads-1:0][RobBankW-1:0] r2_room;
+  logic [RobRowW+1:0] r2_rows;
+  left_t [NumQueues-1:0] queue_left;
+  left_t [NumThreads-1:0] store_left;
+  thread_mask_t serial_left;
+
+  always_comb begin
+    sq_idx_t outstanding;
+    r2_room = rob_tail_room_i;
+    r2_rows = (RobRowW + 2)'(rob_free_rows_i);
+    if (r2_valid_q) begin
+      if (RobCountW'(r2_count_q) > RobCountW'(r2_room[r2_thread_q])) begin
+        r2_rows = r2_rows - (RobRowW + 2)'(1);
+      end
+      r2_room[r2_thread_q] = r2_room[r2_thread_q] - RobBankW'(r2_count_q);
+    end
+    for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+      queue_left[queue_id] = left_t'(queue_free_i[queue_id]) - left_t'(r2_queue_q[queue_id]);
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      outstanding = sq_tail_q[thread] - sq_head_q[thread];
+      store_left[thread] = left_t'(SqEntries) - left_t'(outstanding);
+      if (r2_valid_q && r2_thread_q == ThreadW'(thread)) begin
+        store_left[thread] = store_left[thread] - left_t'(r2_store_q);
+      end
+      serial_left[thread] = rob_count_i[thread] == '0 &&
+          !(r2_valid_q && r2_thread_q == ThreadW'(thread));
+    end
+  end
+
+  // Take the R1 group off them for the next cycle's allowances
+  logic r1_new_row;
+  logic [RobRowW+1:0] rows_left;
+  room_t [NumThreads-1:0] room_d;
+
+  assign r1_new_row = r1_valid_o && RobCountW'(accept_count) > RobCountW'(r2_room[r1_thread]);
+  assign rows_left  = r2_rows - (RobRowW + 2)'(r1_new_row);
+
+  always_comb begin
+    logic [RobBankW-1:0] room;
+    count_t store_take;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      logic r1_here;
+      r1_here = r1_valid_o && r1_thread == ThreadW'(thread);
+
+      // Reorder buffer
+      room = r2_room[thread] - (r1_here ? RobBankW'(accept_count) : '0);
+      if (rows_left[RobRowW+1]) begin
+        allow_d[thread].rob = '0;
+      end else if (rows_left != '0) begin
+        allow_d[thread].rob = count_t'(Width);
+      end else begin
+        allow_d[thread].rob = count_t'(room);
+      end
+      room_d[thread].rob = (!r2_rows[RobRowW+1] && r2_rows > (RobRowW + 2)'(r1_new_row)) ||
+          room != '0;
+
+      // Free registers
+      allow_d[thread].int_regs = int_free_next_i;
+      allow_d[thread].fp_regs = fp_free_next_i;
+      room_d[thread].int_regs = int_free_any_i;
+      room_d[thread].fp_regs = fp_free_any_i;
+
+      // Issue queues
+      for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+        allow_d[thread].queue_entries[queue_id] =
+            clamp_allow(queue_left[queue_id] - left_t'(take_queue[queue_id]));
+        room_d[thread].queue_entries[queue_id] = queue_left[queue_id] > left_t'(take_queue[queue_id]);
+      end
+
+      // Store-queue credits
+      store_take = r1_here ? take_store : '0;
+      allow_d[thread].store = clamp_allow(store_left[thread] - left_t'(store_take));
+      room_d[thread].store = store_left[thread] > left_t'(store_take);
+
+      // Serializing micro-ops need an empty thread
+      allow_d[thread].serial = serial_left[thread] && !r1_here;
+      room_d[thread].serial = allow_d[thread].serial;
+    end
+  end
+
+  // Track serializing micro-ops until they retire
+  thread_mask_t serial_set;
+  thread_mask_t serial_d;
+
+  always_comb begin
+    serial_set = '0;
+    if (accept[0] && need[0].serialize) begin
+      serial_set[r1_thread] = 1'b1;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      serial_d[thread] = serial_set[thread] || (serial_q[thread] && !(rob_count_i[thread] == '0 &&
+          !(r2_valid_q && r2_thread_q == ThreadW'(thread))));
+    end
+  end
+
+  // Check each thread's next micro-op against next-cycle allowances
+  thread_mask_t eligible;
+
+  always_comb begin
+    fe_uop_t first;
+    logic known;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      first = fe_group_i[thread][0];
+      known = 1'b1;
+      if (r1_valid_o && r1_thread == ThreadW'(thread)) begin
+        known = accept_count < fe_count_i[thread];
+        for (int slot = 1; slot < Width; slot++) begin
+          if (32'(accept_count) == slot) begin
+            first = group[slot];
+          end
+        end
+      end
+      eligible[thread] = fe_valid_i[thread] && fe_count_i[thread] != '0 &&
+          !thread_block_i[thread] && !flush_i[thread].valid && !serial_d[thread] &&
+          (known ? need_fits(uop_need(first, uop_port(first, alu_order_d[0])), room_d[thread]) :
+          room_any(room_d[thread]));
+    end
+  end
+
+  // Compare micro-ops in flight of every pair before the R1 group is known
+  inflight_t [NumThreads-1:0] inflight;
+  logic [NumThreads-1:0][NumThreads-1:0] diff_over;
+  logic [NumThreads-1:0][NumThreads-1:0] diff_under;
+  count_t [NumThreads-1:0][NumThreads-1:0] diff_low;
+
+  always_comb begin
+    logic signed [InflightW:0] diff;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      inflight[thread] = inflight_t'(rob_count_i[thread]);
+      if (r2_valid_q && r2_thread_q == ThreadW'(thread)) begin
+        inflight[thread] = inflight[thread] + inflight_t'(r2_count_q);
+      end
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int other = 0; other < NumThreads; other++) begin
+        diff = $signed({1'b0, inflight[other]}) - $signed({1'b0, inflight[thread]});
+        diff_over[thread][other] = diff > $signed((InflightW + 1)'(Width));
+        diff_under[thread][other] = diff < 0;
+        diff_low[thread][other] = count_t'(diff);
+      end
+    end
+  end
+
+  // Add the R1 group as a small count, then choose the eligible thread with the fewest
+  logic [NumThreads-1:0][NumThreads-1:0] prefer;
+  thread_mask_t winner;
+  thread_t choice;
+
+  always_comb begin
+    int unsigned distance[NumThreads];
+    logic fewer;
+    logic same;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      distance[thread] = (ThreadW'(thread) >= rotate_q) ? thread - 32'(rotate_q) :
+          thread + NumThreads - 32'(rotate_q);
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int other = 0; other < NumThreads; other++) begin
+        if (r1_valid_o && r1_thread == ThreadW'(thread)) begin
+          fewer = diff_over[thread][other] ||
+              (!diff_under[thread][other] && diff_low[thread][other] > accept_count);
+          same = !diff_over[thread][other] && !diff_under[thread][other] &&
+              diff_low[thread][other] == accept_count;
+        end else if (r1_valid_o && r1_thread == ThreadW'(other)) begin
+          fewer = diff_under[other][thread] ||
+              (!diff_over[other][thread] && diff_low[other][thread] < accept_count);
+          same = !diff_over[other][thread] && !diff_under[other][thread] &&
+              diff_low[other][thread] == accept_count;
+        end else begin
+          fewer = !diff_under[thread][other] &&
+              (diff_over[thread][other] || diff_low[thread][other] != '0);
+          same = !diff_over[thread][other] && !diff_under[thread][other] &&
+              diff_low[thread][other] == '0;
+        end
+        prefer[thread][other] = fewer || (same && distance[thread] <= distance[other]);
+      end
+    end
+    choice = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      winner[thread] = eligible[thread];
+      for (int other = 0; other < NumThreads; other++) begin
+        if (other != thread) begin
+          winner[thread] &= !eligible[other] || prefer[thread][other];
+        end
+      end
+      if (winner[thread]) begin
+        choice = ThreadW'(thread);
+      end
+    end
+  end
+
+  // Update store-queue indices
+  logic r2_dispatch;
+  sq_idx_t [NumThreads-1:0] sq_tail_d;
+  sq_idx_t [NumThreads-1:0] sq_head_d;
+
+  assign r2_dispatch = r2_valid_q && !flush_i[r2_thread_q].valid;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      sq_tail_d[thread] = sq_tail_q[thread];
+      if (sq_rewind_i[thread].valid) begin
+        sq_tail_d[thread] = sq_rewind_i[thread].sq_idx;
+      end else if (r2_dispatch && r2_thread_q == ThreadW'(thread)) begin
+        sq_tail_d[thread] = sq_tail_q[thread] + SqIdxW'(r2_store_q);
+      end
+      sq_head_d[thread] = sq_head_q[thread] + SqIdxW'(sq_release_i[thread]);
+    end
+  end
+
+  assign sq_tail_o = sq_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+      sel_thread_q <= '0;
+      rotate_q <= '0;
+      allow_q <= '0;
+      alu_order_q <= {PortAluBr, PortAlu1, PortAlu0};
+      r2_valid_q <= 1'b0;
+      r2_thread_q <= '0;
+      r2_count_q <= '0;
+      r2_queue_q <= '0;
+      r2_store_q <= '0;
+      r2_alu_q <= '0;
+      serial_q <= '0;
+      sq_tail_q <= '0;
+      sq_head_q <= '0;
+    end else begin
+      sel_valid_q  <= eligible != '0;
+      sel_thread_q <= choice;
+      if (eligible != '0) begin
+        rotate_q <= (32'(choice) == NumThreads - 1) ? '0 : choice + ThreadW'(1);
+      end
+      allow_q <= allow_d;
+      alu_order_q <= alu_order_d;
+      r2_valid_q <= r1_valid_o;
+      r2_thread_q <= r1_thread;
+      r2_count_q <= accept_count;
+      r2_queue_q <= take_queue;
+      r2_store_q <= take_store;
+      r2_alu_q <= take_alu;
+      serial_q <= serial_d;
+      sq_tail_q <= sq_tail_d;
+      sq_head_q <= sq_head_d;
+    end
+  end
+
+  // Assertions
+  `YSMT_ASSERT(AcceptWithinPresented, accept_count <= fe_count_i[r1_thread])
+  `YSMT_ASSERT(AcceptOnlyValid, r1_valid_o |-> fe_valid_i[r1_thread])
+  `YSMT_ASSERT(
+      AcceptWithinAllowance,
+      accept_count <= allow.rob && take_int <= allow.int_regs && take_fp <= allow.fp_regs && take_store <= allow.store)
+  `YSMT_ASSERT(OneWinner, $onehot0(winner))
+  `YSMT_ASSERT(SerialAlone, r1_valid_o && need[0].serialize |-> accept_count == count_t'(1))
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_check
+    `YSMT_ASSERT(AcceptOnlyChosen,
+                 fe_accept_o[thread] != '0 |-> sel_valid_q && sel_thread_q == ThreadW'(thread))
+    `YSMT_ASSERT(NoAcceptOnFlush, flush_i[thread].valid |-> fe_accept_o[thread] == '0)
+    `YSMT_ASSERT(StoresWithinQueue,
+                 sq_idx_t'(sq_tail_q[thread] - sq_head_q[thread]) <= sq_idx_t'(SqEntries))
+  end
+
+  for (genvar queue_id = 0; queue_id < NumQueues; queue_id++) begin : gen_queue_check
+    `YSMT_ASSERT(QueueWithinAllowance, take_queue[queue_id] <= allow.queue_entries[queue_id])
+  end
+
+  `YSMT_COVER(ChosenNothingAdmitted, sel_valid_q && !r1_valid_o)
+  `YSMT_COVER(FullGroup, accept_count == count_t'(Width))
+
+endmodule
