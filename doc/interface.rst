@@ -128,7 +128,8 @@ reads physical register 0, which always holds zero.
    ===============  ==========================================  ==============
 
 A micro-op with ``exception`` set is renamed without a destination, goes to no
-port, and traps when it reaches the head of its thread.
+port, and traps when it reaches the head of its thread. Its ``serialize`` flag is
+ignored, because the trap flushes everything younger.
 
 Rename rules seen at the channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -411,19 +412,27 @@ Recovery
 
 .. table:: Recovery events
 
-   ===================  ====================  =============  ==================  ===================
-   Event                Taken                 Flush          Redirect            Rename of T resumes
-   ===================  ====================  =============  ==================  ===================
-   Mispredict, branch   Cycle after the       boundary =     Correct target      Two cycles after
-   holds a checkpoint   ALU/BR completion     branch + 1                         taken
-   Mispredict, no       Cycle after the       boundary =     Correct target      After the walk-back
-   checkpoint           ALU/BR completion     branch + 1
-   Exception            At the head           all            Trap vector         After the walk-back
-   Interrupt            At the head           all            Trap vector         After the walk-back
-   Refetch              At the head           all            pc of the entry     After the walk-back
-   Kill                 Cycle after the       all            Stop                After a start
-                        register write
-   ===================  ====================  =============  ==================  ===================
+   ===================  =====================  =============  ==================  ===================
+   Event                Decided                Flush (F)      Redirect            Rename of T resumes
+   ===================  =====================  =============  ==================  ===================
+   Mispredict, branch   ALU/BR completion, t   t+1, boundary  Correct target      R1 in t+3
+   holds a checkpoint                          branch + 1
+   Mispredict, no       ALU/BR completion, t   t+1, boundary  Correct target      Two cycles after the
+   checkpoint                                  branch + 1                         last walk step
+   Exception            At the head, h         h+3, all       Trap vector         Two cycles after the
+                                                                                  last walk step
+   Interrupt            At the head, h         h+3, all       Trap vector         As for an exception
+   Refetch              At the head, h         h+3, all       pc of the entry     As for an exception
+   Kill                 Register write in W,   W+4, all       Stop                After a start
+                        chosen in W+1
+   ===================  =====================  =============  ==================  ===================
+
+A head event (exception, interrupt or refetch) is decided in the cycle the
+commit logic chooses the thread with that event at its head, and its flush,
+redirect and trap slot on the retire port all appear three cycles later.
+The flush, ``redirect_o[T]`` and the store-index rewind of a thread are always
+valid in the same cycle. A mispredict rewinds the store index to the branch's
+own, and a full flush to the head's.
 
 The walk-back undoes four micro-ops per cycle. There is one walker, and threads
 that need it wait in round-robin order. Only the waiting threads are stalled.
@@ -448,10 +457,10 @@ When requests meet
    ====================================================  ==========================================================
    Completion and flush of the same micro-op             The completion is ignored
    Load status for a killed load                         The LSU still presents it, and it is ignored
-   Mispredict of a branch killed by a flush already      Cannot be reported, because the branch is killed. If it
-   taken, or taken in the same cycle                     arrives in F it is ignored
-   Mispredict and a full flush of one thread due in      The full flush is taken and the mispredict is dropped
-   one cycle
+   Mispredict of a branch killed by a flush already      Ignored. A full flush counts from the cycle it is
+   decided, or decided in the same cycle                 decided, three cycles before its broadcast
+   Mispredict and a full flush of one thread decided     The full flush is taken and the mispredict is dropped
+   in one cycle
    Mispredict taken while a group of the same thread     Both groups are squashed, their registers are freed, and
    is in R1 or R2                                        ``fe_accept_o[T]`` is zero in that cycle. A group that
                                                          dispatched in the completion cycle is younger than the
@@ -493,7 +502,8 @@ Status port
 Field           Width  Meaning
 ==============  =====  ====================================================
 ``state``       2      ``ThreadRunning``, ``ThreadParked`` or ``ThreadStopped``
-``rob_count``   9      Reorder buffer entries held
+``rob_count``   9      Reorder buffer entries held, killed entries included
+                       until the walk-back has passed them
 ``iq0_count``   6      IQ0 entries held
 ``iq1_count``   6      IQ1 entries held
 ``mq_count``    6      MQ entries held
