@@ -275,7 +275,9 @@ Index  Port       Reports
    ===============  ===========  ====================================================
 
 A completion may arrive in any cycle after the micro-op was presented, and the
-result must be in the register file by the end of the completion cycle. Every
+result must be in the register file by the end of the completion cycle. A
+REFILL completion comes once, no earlier than S+5 of its load, and never for a
+killed load. Every
 presented micro-op that is not killed completes exactly once, on the port
 given above. A DIV or REFILL completion in cycle c wakes the destination's
 dependents, which can be selected in c+2.
@@ -297,7 +299,10 @@ Port                   Dir  Type            Description
 The LSU presents ``load_status_i`` exactly in S+4 for every load it received in
 S+1, killed or not, with thread, sequence number and one of ``LoadHit``,
 ``LoadMiss`` and ``LoadConflict``. The engine ignores the status of a killed
-load.
+load. A load killed by a flush in its S+1 is not presented, so it has no
+status. The rules by which the engine applies a status, and the decisions taken
+when the replay protocol was model-checked, are given in the replay model
+chapter.
 
 Stores and the store queue
 --------------------------
