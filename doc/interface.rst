@@ -118,7 +118,7 @@ reads physical register 0, which always holds zero.
    ``uop_class``    Micro-ops                                   Issue port
    ===============  ==========================================  ==============
    ``UopAlu``       Integer ALU operations                      ALU0, ALU/BR or ALU1
-   ``UopBranch``    Branches, jumps, AUIPC, serializing ops     ALU/BR
+   ``UopBranch``    Branches, jumps, AUIPC, CSR accesses        ALU/BR
    ``UopMul``       Multiplies                                  MDU
    ``UopDiv``       Divides and remainders                      MDU
    ``UopLoad``      Integer and FP loads                        LD
@@ -127,9 +127,13 @@ reads physical register 0, which always holds zero.
    ``UopNone``      Executes nowhere, completes at dispatch     none
    ===============  ==========================================  ==============
 
+A serializing micro-op of any class other than ``UopNone`` is bound to ALU/BR.
+A ``UopNone`` micro-op (FENCE and WFI, for example) goes to no port, whether it
+serializes or not.
+
 A micro-op with ``exception`` set is renamed without a destination, goes to no
-port, and traps when it reaches the head of its thread. Its ``serialize`` flag is
-ignored, because the trap flushes everything younger.
+port, and traps when it reaches the head of its thread. Its ``serialize`` flag
+is ignored, because the trap flushes everything younger.
 
 Rename rules seen at the channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -92,7 +92,7 @@ module ysmt_dispatch
   // The decode helpers take whole structs and read a few fields of each
   function automatic port_e uop_port(fe_uop_t uop, port_e alu_port);
     port_e port;
-    if (uop.exception) begin
+    if (uop.exception || uop.uop_class == UopNone) begin
       port = PortNone;
     end else if (uop.serialize || uop.wfi) begin
       port = PortAluBr;

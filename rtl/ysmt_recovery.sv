@@ -100,38 +100,63 @@ module ysmt_recovery
   endfunction
 
   // Registered broadcasts
-  flush_t [NumThreads-1:0] flush_q, flush_d;
-  redirect_t [NumThreads-1:0] redirect_q, redirect_d;
-  logic [NumThreads-1:0] redirect_trace_q, redirect_trace_d;
-  restore_t restore_q, restore_d;
-  cp_release_t cp_release_q, cp_release_d;
-  sq_rewind_t [NumThreads-1:0] sq_rewind_q, sq_rewind_d;
-  walk_t walk_q, walk_d;
+  flush_t [NumThreads-1:0] flush_q;
+  flush_t [NumThreads-1:0] flush_d;
+  redirect_t [NumThreads-1:0] redirect_q;
+  redirect_t [NumThreads-1:0] redirect_d;
+  logic [NumThreads-1:0] redirect_trace_q;
+  logic [NumThreads-1:0] redirect_trace_d;
+  restore_t restore_q;
+  restore_t restore_d;
+  cp_release_t cp_release_q;
+  cp_release_t cp_release_d;
+  sq_rewind_t [NumThreads-1:0] sq_rewind_q;
+  sq_rewind_t [NumThreads-1:0] sq_rewind_d;
+  walk_t walk_q;
+  walk_t walk_d;
 
   // Per-thread recovery state
-  logic [NumThreads-1:0] limit_valid_q, limit_valid_d;
-  seq_t [NumThreads-1:0] limit_seq_q, limit_seq_d;
-  logic [NumThreads-1:0] event_pending_q, event_pending_d;
+  logic [NumThreads-1:0] limit_valid_q;
+  logic [NumThreads-1:0] limit_valid_d;
+  seq_t [NumThreads-1:0] limit_seq_q;
+  seq_t [NumThreads-1:0] limit_seq_d;
+  logic [NumThreads-1:0] event_pending_q;
+  logic [NumThreads-1:0] event_pending_d;
   logic [NumThreads-1:0] irq_q;
-  logic [NumThreads-1:0] kill_pending_q, kill_pending_d;
-  logic [NumThreads-1:0] start_pending_q, start_pending_d;
-  xlen_t [NumThreads-1:0] start_pc_q, start_pc_d;
-  thread_state_e [NumThreads-1:0] state_q, state_d;
+  logic [NumThreads-1:0] kill_pending_q;
+  logic [NumThreads-1:0] kill_pending_d;
+  logic [NumThreads-1:0] start_pending_q;
+  logic [NumThreads-1:0] start_pending_d;
+  xlen_t [NumThreads-1:0] start_pc_q;
+  xlen_t [NumThreads-1:0] start_pc_d;
+  thread_state_e [NumThreads-1:0] state_q;
+  thread_state_e [NumThreads-1:0] state_d;
 
   // Walk requests and the walker
-  logic [NumThreads-1:0] walk_pending_q, walk_pending_d;
-  seq_t [NumThreads-1:0] walk_ptr_q, walk_ptr_d;
-  seq_t [NumThreads-1:0] walk_target_q, walk_target_d;
-  sq_idx_t [NumThreads-1:0] walk_sq_idx_q, walk_sq_idx_d;
-  logic walker_active_q, walker_active_d;
-  thread_t walker_thread_q, walker_thread_d;
-  thread_t walker_rotate_q, walker_rotate_d;
+  logic [NumThreads-1:0] walk_pending_q;
+  logic [NumThreads-1:0] walk_pending_d;
+  seq_t [NumThreads-1:0] walk_ptr_q;
+  seq_t [NumThreads-1:0] walk_ptr_d;
+  seq_t [NumThreads-1:0] walk_target_q;
+  seq_t [NumThreads-1:0] walk_target_d;
+  sq_idx_t [NumThreads-1:0] walk_sq_idx_q;
+  sq_idx_t [NumThreads-1:0] walk_sq_idx_d;
+  logic walker_active_q;
+  logic walker_active_d;
+  thread_t walker_thread_q;
+  thread_t walker_thread_d;
+  thread_t walker_rotate_q;
+  thread_t walker_rotate_d;
 
   // Redirect logs
-  log_idx_t [NumThreads-1:0] log_head_q, log_head_d;
-  log_count_t [NumThreads-1:0] log_count_q, log_count_d;
-  seq_t [NumThreads-1:0][RedirectLogDepth-1:0] log_seq_q, log_seq_d;
-  xlen_t [NumThreads-1:0][RedirectLogDepth-1:0] log_target_q, log_target_d;
+  log_idx_t [NumThreads-1:0] log_head_q;
+  log_idx_t [NumThreads-1:0] log_head_d;
+  log_count_t [NumThreads-1:0] log_count_q;
+  log_count_t [NumThreads-1:0] log_count_d;
+  seq_t [NumThreads-1:0][RedirectLogDepth-1:0] log_seq_q;
+  seq_t [NumThreads-1:0][RedirectLogDepth-1:0] log_seq_d;
+  xlen_t [NumThreads-1:0][RedirectLogDepth-1:0] log_target_q;
+  xlen_t [NumThreads-1:0][RedirectLogDepth-1:0] log_target_d;
 
   // Take a mispredict unless a flush already taken or taken now kills the branch
   thread_t branch_thread;
@@ -139,18 +164,21 @@ module ysmt_recovery
   logic mispredict_take;
   logic mispredict_restore;
   logic [NumThreads-1:0] full_take;
+  logic [NumThreads-1:0] event_now;
 
   assign branch_thread = cpl_branch_i.thread;
   assign branch_seq = cpl_branch_i.seq;
 
+  // A head event decided this cycle counts as a full flush already taken
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       full_take[thread] = take_valid_i && take_thread_i == thread_t'(thread);
+      event_now[thread] = event_i && commit_thread_i == thread_t'(thread);
     end
   end
 
   assign mispredict_take = cpl_branch_i.valid && cpl_branch_accept_i &&
-      cpl_branch_i.mispredict && !full_take[branch_thread] &&
+      cpl_branch_i.mispredict && !full_take[branch_thread] && !event_now[branch_thread] &&
       !limit_kills(
       limit_valid_q[branch_thread], limit_seq_q[branch_thread], branch_seq
   );
@@ -160,6 +188,7 @@ module ysmt_recovery
   always_comb begin
     cp_release_d.valid = cpl_branch_i.valid && cpl_branch_accept_i &&
         !cpl_branch_i.mispredict && branch_has_cp_i && !full_take[branch_thread] &&
+        !event_now[branch_thread] &&
         !limit_kills(limit_valid_q[branch_thread], limit_seq_q[branch_thread], branch_seq);
     cp_release_d.cp_id = branch_cp_id_i;
   end

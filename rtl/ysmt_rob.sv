@@ -86,18 +86,25 @@ module ysmt_rob
   typedef logic [RobBankW-1:0] bank_t;
 
   // Row ownership
-  logic [RobRows-1:0] owner_valid_q, owner_valid_d;
+  logic [RobRows-1:0] owner_valid_q;
+  logic [RobRows-1:0] owner_valid_d;
   thread_t [RobRows-1:0] owner_thread_q;
   row_seq_t [RobRows-1:0] owner_row_seq_q;
   rob_row_t [NumThreads-1:0][RobRows-1:0] ring_q;
 
   // Thread queues
-  seq_t [NumThreads-1:0] head_q, head_d;
-  seq_t [NumThreads-1:0] tail_q, tail_d;
-  sq_idx_t [NumThreads-1:0] sq_next_q, sq_next_d;
-  logic [RobRowW:0] free_rows_q, free_rows_d;
-  logic release_valid_q, release_valid_d;
-  rob_row_t release_row_q, release_row_d;
+  seq_t [NumThreads-1:0] head_q;
+  seq_t [NumThreads-1:0] head_d;
+  seq_t [NumThreads-1:0] tail_q;
+  seq_t [NumThreads-1:0] tail_d;
+  sq_idx_t [NumThreads-1:0] sq_next_q;
+  sq_idx_t [NumThreads-1:0] sq_next_d;
+  logic [RobRowW:0] free_rows_q;
+  logic [RobRowW:0] free_rows_d;
+  logic release_valid_q;
+  logic release_valid_d;
+  rob_row_t release_row_q;
+  rob_row_t release_row_d;
 
   // Recovery fields
   reg_class_e [RobEntries-1:0] dst_class_q;

@@ -143,8 +143,10 @@ module ysmt_rob_commit
   end
 
   // Choose the thread
-  thread_t rotate_q, rotate_d;
-  logic [NumThreads-1:0][PassW-1:0] passed_q, passed_d;
+  thread_t rotate_q;
+  thread_t rotate_d;
+  logic [NumThreads-1:0][PassW-1:0] passed_q;
+  logic [NumThreads-1:0][PassW-1:0] passed_d;
   logic [NumThreads-1:0] overdue;
   logic select_valid;
   logic select_kill;

@@ -80,7 +80,8 @@ def find_spike(requested):
 def run(command):
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
-        raise BuildError(f"{' '.join(command)} failed:\n{result.stdout}{result.stderr}")
+        output = (result.stdout + result.stderr)[-2000:]
+        raise BuildError(f"{' '.join(command)} failed:\n{output}")
 
 
 def compile_program(source, thread, stem):
@@ -92,6 +93,7 @@ def compile_program(source, thread, stem):
         "-nostdlib",
         "-nostartfiles",
         "-static",
+        "-mno-relax",
         f"-I{CASES}",
         "-T", os.path.join(CASES, "ysmt_test.ld"),
         f"-Wl,--defsym=REGION_BASE=0x{region_base(thread):x}",
@@ -229,7 +231,10 @@ def build_one(name, thread, generator_args, out_dir, spike, source=None):
 
 
 def parse_list(path):
-    """Each line: name, comma-separated threads, optional generator options."""
+    """Each line: name, comma-separated threads, optional generator options.
+
+    Tokens that start with + are simulator plusargs and are skipped here.
+    """
     jobs = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -239,10 +244,13 @@ def parse_list(path):
             fields = line.split()
             if len(fields) < 2:
                 raise BuildError(f"{path}:{number}: expected a name and threads")
+            options = [field for field in fields[2:] if not field.startswith("+")]
             for thread in fields[1].split(","):
                 if not thread.isdigit() or int(thread) >= NUM_THREADS:
                     raise BuildError(f"{path}:{number}: bad thread {thread}")
-                jobs.append((fields[0], int(thread), fields[2:], None))
+                job = (fields[0], int(thread), options, None)
+                if job not in jobs:
+                    jobs.append(job)
     return jobs
 
 

@@ -1,0 +1,365 @@
+Verification
+============
+
+The engine is verified at its top level in a SystemVerilog testbench built with
+Verilator. The testbench places the engine between behavioral models of its
+neighbors, compares every thread's retire stream with the ISA reference log of
+its program, and runs a transaction-level reference model beside the engine
+that checks every port in every cycle. The model and the tests are written
+from the interface specification alone.
+
+Testbench
+---------
+
+The top level ``ysmt_tb_top`` contains these blocks.
+
+======================  ==================================================================
+Block                   Role
+======================  ==================================================================
+``ysmt_engine``         The design, connected port by port
+``ysmt_tb_frontend``    Fetches and decodes each thread's program from its memory image,
+                        predicts statically and mispredicts at a set rate
+``ysmt_tb_exec``        Register file, ALU, branch, multiply, divide and FP units, CSRs
+``ysmt_tb_lsu``         Loads and stores with programmable hit, miss and conflict rates,
+                        store queue releases and the ``tohost`` word
+``ysmt_tb_compare``     Compares each retire slot with the reference commit log
+``ysmt_tlm``            Transaction-level reference model of the engine
+======================  ==================================================================
+
+The top level drives the clock (320 MHz) and the reset, performs an APB read of
+``ID`` in the first cycle after each reset when asked to, and runs a watchdog
+that fails the test when no micro-op retires for a set number of cycles. When
+every active thread has matched its reference log, the front end is stopped so
+that the threads drain. The test then reads ``THREAD_RETIRED`` and
+``THREAD_ISSUED`` over APB, compares them with ``status_o``, and prints the
+summary of the reference model and one final line, ``PASS name`` or
+``FAIL name``. A reset in mid-traffic can be applied at a chosen cycle. Every
+neighbor model is reset with the engine, so the program starts again from its
+start pc and the comparison starts again from the first reference entry. The
+front end presents a group in the first cycle after every reset, so every test
+also checks that the engine does not take it before the second cycle.
+
+Reference model
+---------------
+
+``ysmt_tlm`` samples every port of the engine on each rising clock edge. It
+numbers the micro-ops that the engine takes from the front end in the same way
+as the specification. The first micro-op of a thread after reset has sequence
+number 0, and the next micro-op after a flush takes the boundary of that flush.
+From the group contents, the model keeps each thread's newest writer of every
+architectural register and each thread's committed map, which starts from the
+reset map and is updated from the retire port and the register reads of the
+cycle before. Physical registers are learned from the issue ports and the
+retire reads, and each one is tracked as free, committed to a thread's
+architectural register, or the destination of one micro-op in flight. A
+register that awaits release is the committed or in-flight register that a
+younger micro-op will replace.
+
+Within one cycle the model takes completions first, then the load status, the
+retire port, the flushes, the issue ports and last the front-end channel. This
+order makes a completion in the flush cycle legal and an issue in the flush
+cycle of a killed micro-op illegal, as the specification requires.
+
+.. table:: Checks of the reference model
+
+   ===================  ===========================================================================
+   Area                 Checks
+   ===================  ===========================================================================
+   Front-end channel    Accept count within the group and zero without a group, one thread per
+                        cycle, no accept in the first cycle after reset or in a redirect or flush
+                        cycle of the thread, at most one branch per group, a serializing micro-op
+                        taken alone with nothing uncompleted in flight, nothing younger taken
+                        before it commits
+   Issue ports          The micro-op is in flight and not killed (also not by a flush in the
+                        same cycle), class allowed on the port, instruction, pc and predicted
+                        next pc as taken, pc zero off ALU/BR, store index, rob_idx the same on
+                        every presentation, a divide only while ``div_idle_i`` of its thread is
+                        high, a store presented once, no presentation earlier than R2+2
+   Source tags          Each source names the destination of the newest older writer of its
+                        architectural register in the thread, or the committed map, or physical
+                        register 0 for x0
+   Destinations         A new destination is free when first presented, never committed or the
+                        destination of another micro-op in flight, the same on every replay,
+                        and inside its pool
+   Results              At retire, every source was last read no earlier than the cycle in which
+                        its producer's result became readable (ALU S+2, FP S+3, multiply S+4,
+                        load hit S+5, divide and refill one cycle after the late completion)
+   Completions          On the port of the micro-op's class, after a presentation, with the
+                        echoed rob_idx and the issued destination on DIV and REFILL, never for a
+                        micro-op killed before the completion cycle
+   Load status          Exactly three cycles after every load presentation, with its thread and
+                        sequence number
+   Flushes              Boundary inside the thread's window, a redirect in the same cycle, a
+                        mispredict flush exactly one cycle after the mispredicted ALU/BR
+                        completion with boundary one past the branch and the resolved target,
+                        a full flush with everything older completed, a trap redirect to the
+                        trap vector and a refetch redirect to the pc of the refetched micro-op
+   Retire port          Slots packed from slot 0 and of one thread, each the oldest micro-op of
+                        its thread in order, completed, with the expected destination, register
+                        read in C+1, written value, next pc and store flag. A trap slot names a
+                        micro-op that raised an exception, with its cause and the trap vector.
+                        A refetched micro-op never retires
+   Store queue          Stores taken and not released never exceed the specification's store
+                        queue size, and the store index rewinds to the first killed store
+   Status port          Pool totals within the pool sizes in every cycle. When a thread has been
+                        quiet for eight cycles, its reorder buffer count, destination registers
+                        in flight, retired, issued and replayed counts equal the model's. A
+                        drained thread holds no queue entries and no registers
+   Reset                No valid output while ``rst_ni`` is low
+   Progress             The wait of every micro-op that issues as the oldest unissued micro-op
+                        of its thread, from the cycle in which its sources were readable and it
+                        became the oldest, must not exceed 32 cycles
+   ===================  ===========================================================================
+
+The model also counts three events that the multi-thread tests aim at, and the
+summary prints them: a ready load, multiply or FP micro-op killed by a flush
+before it issued, a register freed by a flush of one thread and given to another
+thread within 16 cycles, and a cycle in which two threads flush while a third
+takes a group with the integer pool within four registers of full. It prints
+the longest progress wait of each thread.
+
+The model counts an issue of a micro-op that was already presented as a replayed
+issue. A retire slot with ``trap`` set is not counted as a retired instruction.
+The summary at the end of a test gives the counts per thread, the longest
+progress wait, the peak occupancy and, for a thread that still holds micro-ops,
+the state of its oldest one.
+
+Running the tests
+-----------------
+
+You need Verilator, Python 3, the RISC-V GNU toolchain and the Spike reference
+simulator, which ``dv/scripts/install_spike.sh`` installs. Run every top-level
+test with::
+
+   make test-top
+
+or a few of them by name with::
+
+   bash dv/scripts/run_top.sh traps random_s4
+
+The script builds the programs and their reference logs into
+``build/top/programs``, builds the testbench into ``build/top/obj`` and runs
+the tests. A program or testbench newer than all of its sources is not built
+again. Each test writes ``build/top/logs/NAME.log`` and the script prints one
+line per test in list order, with its run time, and a final line
+``N passed, N failed``. Two environment variables change the defaults.
+
+=================  ========================================================
+Variable           Meaning
+=================  ========================================================
+``YSMT_BUILD``     Build folder (``build/top``)
+``YSMT_JOBS``      Parallel build jobs and tests (``nproc``, at most 8)
+``TEST_TIMEOUT``   Limit of one test in seconds (900)
+=================  ======================================================== It exits
+non-zero when a test fails or cannot run. A test named in
+``dv/tests/known_failures.list`` still runs, but its failure is reported as a
+known issue and does not fail the script.
+
+``dv/tests/tests.list`` holds one test per line: the name, the program and the
+plusargs. The program is a case of ``dv/tests/cases`` or
+``random:SEED[:LENGTH[:KINDS]]``, a program from the random generator with the
+given seed, body length and instruction kinds, and it runs on thread 0. A test
+of several threads lists one program per thread, for example
+``t0=alu_chain,t1=random:5,t2=muldiv,t3=random:7``. Each program is built for
+the memory region of its thread and compared with its own reference log, which
+Spike writes for that program run alone.
+
+.. table:: Plusargs of the top level and the reference model
+
+   ========================  =========================================================
+   Plusarg                   Meaning
+   ========================  =========================================================
+   ``+test=NAME``            Name printed in the progress and final lines
+   ``+program0=STEM``        Program image ``STEM.hex`` and log ``STEM.commit``
+   ``+max_cycles=N``         Fail after N cycles (400000)
+   ``+watchdog=N``           Fail after N cycles without retirement (4000)
+   ``+reset_at=N``           Reset again in cycle N, in mid-traffic
+   ``+reset_cycles=N``       Length of that reset (3)
+   ``+apb_after_reset``      Read ``ID`` in the first cycle after each reset
+   ``+drain_cycles=N``       Cycles allowed for the final drain (3000)
+   ``+progress_every=N``     Progress line every N cycles (20000)
+   ``+wake_parked=N``        Wake a thread over APB after N cycles parked
+   ``+keep_going``           Run to the end after the first error
+   ``+tlm_trace``            Print every micro-op taken, flush and retirement
+   ``+tlm_max_printed=N``    Reference model errors printed (20)
+   ``+programT=STEM``        Program of thread T, as ``+program0``
+   ``+hold_mask=HEX``        Threads whose front end presents nothing at first
+   ``+hold_cycles=N``        Cycle in which the held threads are released
+   ``+control_thread=T``     Thread that the control writes below address (1)
+   ``+park_at=N``            Write park in cycle N, then expect the thread parked and
+                             its reorder buffer count zero within 600 cycles
+   ``+wake_at=N``            Write wake in cycle N
+   ``+kill_at=N``            Write kill in cycle N, end the comparison of the thread
+                             and expect it stopped with every status count zero within
+                             600 cycles
+   ``+start_at=N``           Write the start pc (the region base) and start in cycle
+                             N, then expect the first retirement at the start pc
+   ``+irq_thread=T``         Thread that receives the interrupt (0)
+   ``+irq_at=N``             Raise ``irq_i`` in cycle N and lower it at the
+                             interrupt slot
+   ``+rename_window=N``      Measure micro-ops renamed per cycle over N cycles from
+                             ``+rename_from`` (1000) against ``+rename_target`` (3.5)
+   ``+fair_window=N``        Measure each thread's retired count over N cycles from
+                             ``+fair_from`` (1000) against ``+fair_tolerance_pct`` (5)
+   ``+rate_thread=T``        Measure the rename and retire rate of thread T over
+                             ``+rate_window`` cycles from ``+alone_from`` and from
+                             ``+shared_from``, and fail when the second is below
+                             ``+rate_min_pct`` (50) percent of the first
+   ========================  =========================================================
+
+A measurement window must close before the first thread ends its program,
+otherwise the test fails. Every figure is printed on a line that begins with
+``MEASURE``.
+
+The neighbor models take ``+seed``, ``+mispredict_pct``, ``+mispredict_pc``,
+``+gap_pct``, ``+div_latency``, ``+div_latency_max``, ``+miss_pct``,
+``+miss_latency``, ``+conflict_pct`` and ``+conflict_latency``.
+
+Test plan
+---------
+
+The tests below run on thread 0 while the other threads stay idle. Assertions
+are on and every test ends with the drain check.
+
+.. table:: Top-level tests
+
+   ================================  =====================================================================
+   Test                              What it covers
+   ================================  =====================================================================
+   ``alu_chain``                     Dependent ALU chains, back-to-back wakeup
+   ``rv64im_classes``                Every RV64IM class, fences and CSR accesses
+   ``load_store``                    Loads and stores of every width, forwarding through memory
+   ``muldiv``                        Multiplies and divides, divider idle handshake
+   ``fp_moves``                      FP loads, stores, moves and sign injection
+   ``data_loops``                    Loops over data, branch prediction at loop ends
+   ``traps``                         Environment calls, breakpoints, misaligned accesses, trap return
+   ``data_loops_mispredict``         Mispredicts with front-end gaps
+   ``load_store_misses``             Load misses, refills and bank conflicts
+   ``traps_mispredict``              Traps mixed with mispredicts and misses
+   ``head_mispredict_cp``            A branch at the head resolves mispredicted with completed
+                                     wrong-path work behind it, with a checkpoint
+   ``head_mispredict_nocp``          The same with eight older unresolved branches, so the
+                                     branch has no checkpoint and recovery walks back
+   ``back_to_back_mispredict_cp``    Mispredicts taken while the next groups sit in R1 and R2,
+                                     registers back to their reset count after the drain
+   ``back_to_back_mispredict_nocp``  The same on a branch-dense program that exhausts checkpoints
+   ``mispredict_long_run``           A long random program with frequent mispredicts, registers
+                                     back to their reset count after the drain
+   ``mispredict_long_run_s12``       A random program of about 10,000 instructions with frequent
+                                     mispredicts and no front-end gaps
+   ``last_free_registers``           A long divide chain at the head with many independent writes,
+                                     so the thread reaches its register limit
+   ``double_write_mispredict_slot2`` A group that writes one register twice with a mispredict in
+                                     its third slot
+   ``checkpoint_exhaustion``         A branch-dense thread that runs out of checkpoints
+   ``store_then_full_flush``         A trap and a refetch right after a store commits, the store
+                                     must survive and be read back
+   ``div_behind_mul``                A divide behind a stream of multiplies, within the progress bound
+   ``store_stream_credits``          More consecutive stores than the store queue holds
+   ``replay_shadow_mispredict``      Load replay shadows that span a mispredict of the same thread
+   ``wfi_park_wake``                 WFI parks the thread, the testbench wakes it over APB
+   ``reset_mid_traffic``             Reset in mid-traffic, restart from the start pc, APB access
+                                     in the first cycle after reset
+   ``reset_mid_mispredicts``         Reset in mid-traffic during mispredicts and misses
+   ``reset_mid_branches``            A one-cycle reset in mid-traffic during mispredicts and gaps
+   ``first_cycle_after_reset``       A group presented in the first cycle after reset
+   ``random_s1`` to ``random_s8``    Random programs on fixed seeds with mispredicts, gaps, misses,
+                                     conflicts and divide latencies
+   ``random_only_addi``,             Random programs restricted to one kind of instruction,
+   ``random_only_ld_sd``,            to localize a failure
+   ``random_only_div``
+   ================================  =====================================================================
+
+Multi-thread tests
+------------------
+
+These tests run two or four threads at once. Every thread's retire stream is
+compared with the reference log of its program, and the reference model checks
+every thread in every cycle, including the progress bound of 32 cycles. Loads
+always hit, because load misses and bank conflicts need the replay unit.
+
+.. table:: Multi-thread tests
+
+   ================================  =====================================================================
+   Test                              What it covers
+   ================================  =====================================================================
+   ``mt2_random``, ``mt4_random``,   Two and four random programs with mispredicts and front-end gaps
+   ``mt4_random_long``
+   ``mt2_directed``,                 Directed cases side by side, alone and mixed with random programs
+   ``mt4_directed``,
+   ``mt4_directed_random``
+   ``mt4_same_program``              One program on four threads, each in its own region
+   ``mt4_walker_shared``             Walk-backs of several threads, so a thread waits for the walker
+                                     while another's recovery runs (review finding 1)
+   ``mt4_div_progress``,             Divides of four threads, within the progress bound (review
+   ``mt4_muldiv``                    finding 9)
+   ``mt_flush_select_s11`` to        Wrong-path loads, multiplies and FP micro-ops that are ready when
+   ``mt_flush_select_s13``           their thread flushes, while other threads run at their register
+                                     limit and consume new registers at once (review finding 4)
+   ``mt_double_flush_last_reg``,     Two threads flushing in one cycle while a third takes the last
+   ``mt_double_flush_last_reg_s22``  free register
+   ``mt_eligibility_fq``             Thread 0 can admit nothing, because its FP micro-ops find the FP
+                                     queue full of other threads' micro-ops waiting on long divides.
+                                     Thread 3 runs integer code and keeps at least half of the rename
+                                     rate it has alone (review finding 16)
+   ``mt_park_wake``                  Thread 1 parked and woken over APB while the others run, every
+                                     stream still matching its reference
+   ``mt_kill_start``                 Thread 2 killed and started over APB. Its status counts drain to
+                                     zero, it runs again from its start pc, and the others still match
+   ``mt_irq_one_thread``             An interrupt of thread 2 while the others run
+   ``mt_irq_parked``                 An interrupt wakes a thread parked over APB
+   ``mt_rename_bandwidth``           Rename bandwidth target, see below
+   ``mt_fairness_identical``         Fairness target for identical threads, see below
+   ================================  =====================================================================
+
+The reference logs have no interrupts, so an interrupt ends the comparison of
+its thread. The testbench then checks the interrupt slot (``trap`` and ``intr``
+set, cause 11, no destination, next pc the trap vector), that the thread
+retires from the trap vector next, and that it later retires the interrupted pc
+again, which the handler of ``mt_irq`` returns to. A killed thread is not
+compared after the kill, and a started thread runs its program again from
+memory that its first run has changed, so only the reference model checks it.
+
+The rename bandwidth test runs ``mt_bandwidth`` on four threads with full
+front-end groups. Its loop holds independent micro-ops, half ALU, a quarter
+loads, an eighth stores and an eighth multiplies, and every load hits. The test
+counts micro-ops renamed in cycles 1,000 to 11,000 and fails below 3.5 per
+cycle. The fairness test runs ``mt_identical`` on four threads and fails when a
+thread's retired count in cycles 1,000 to 21,000 is more than 5% from the mean.
+
+Cover points
+------------
+
+These events are to be collected once coverage runs. Most of them can be
+counted from the ports by the reference model.
+
+* A mispredict taken while the same thread has a group in R1 and in R2.
+* A mispredict on a branch without a checkpoint, with the walker idle and busy.
+* A full flush in the cycle after a store commits.
+* A completion and a flush of the same micro-op in one cycle.
+* A load status for a killed load.
+* Commit and mispredict of one thread in one cycle.
+* Two mispredicts of one thread in flight, the older resolving second.
+* A group cut by each limit: free registers of each class, reorder buffer, each
+  issue queue, store queue credits, a second branch and a serializing micro-op.
+* The thread's destination registers in flight at its cap, and the pool total at
+  the size of the pool.
+* A divide selected while a multiply is presented in the same cycle.
+* Each redirect kind, and a reset with micro-ops in every pipeline stage.
+
+What is not covered yet
+-----------------------
+
+Static mode, the per-thread minimums and caps, a parked thread woken while its
+shares are lent out, the fairness target with one missing thread and the replay
+target are not tested yet, because shares and replay are not built. A flush in
+the exact cycle in which a load, multiply or FP micro-op is selected cannot be
+seen at the ports, because a micro-op killed in S+1 is never presented. The
+finding 4 tests create many ready micro-ops of those classes killed by flushes
+and count them, and the result check at retire and the comparison with the
+reference catch an early wakeup of another thread's register. The
+reference model does not yet track shares or replay sets, so it does not check
+that only a missing load's dependence cone is reissued. It checks progress
+only for the oldest unissued micro-op of a thread, from the cycle in which its
+sources are readable by the port timing, and it does not model the replay
+throttle.

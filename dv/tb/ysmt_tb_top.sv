@@ -1,0 +1,622 @@
+// Engine testbench top
+
+`timescale 1ns / 1ps
+
+module ysmt_tb_top;
+  import ysmt_pkg::*;
+
+  localparam realtime ClockPeriod = 3.125ns;
+  localparam int unsigned IdValue = 32'h5953_4D54;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrThreadBase = 12'h100;
+  localparam logic [11:0] OffsetCtrl = 12'h000;
+  localparam logic [31:0] CtrlPark = 32'h1;
+  localparam logic [31:0] CtrlWake = 32'h2;
+  localparam logic [31:0] CtrlKill = 32'h4;
+  localparam logic [31:0] CtrlStart = 32'h8;
+  localparam logic [11:0] OffsetStartLo = 12'h008;
+  localparam logic [11:0] OffsetStartHi = 12'h00C;
+  localparam xlen_t RegionBase = 64'h8000_0000;
+  localparam xlen_t RegionSize = 64'h10_0000;
+  localparam longint ControlDeadline = 600;
+  localparam logic [11:0] OffsetRetired = 12'h010;
+  localparam logic [11:0] OffsetIssued = 12'h014;
+  localparam int unsigned ThreadStride = 32;
+
+  logic                                           clk;
+  logic                                           rst_n;
+
+  // Engine ports
+  logic           [    NumThreads-1:0]            fe_valid;
+  count_t         [    NumThreads-1:0]            fe_count;
+  fe_uop_t        [    NumThreads-1:0][Width-1:0] fe_group;
+  count_t         [    NumThreads-1:0]            fe_accept;
+  redirect_t      [    NumThreads-1:0]            redirect;
+  issue_t         [ NumIssuePorts-1:0]            issue;
+  cpl_t           [   NumCplPorts-1:0]            cpl;
+  cpl_t           [   NumCplPorts-1:0]            cpl_exec;
+  cpl_t           [   NumCplPorts-1:0]            cpl_lsu;
+  load_status_t                                   load_status;
+  logic           [    NumThreads-1:0]            div_idle;
+  logic           [    NumThreads-1:0]            sq_release;
+  flush_t         [    NumThreads-1:0]            flush;
+  retire_t        [NumRetireSlots-1:0]            retire;
+  rf_read_t       [NumRetireSlots-1:0]            rf_read;
+  xlen_t          [NumRetireSlots-1:0]            rf_read_data;
+  logic           [    NumThreads-1:0]            irq;
+  xlen_t          [    NumThreads-1:0]            trap_vector;
+  thread_status_t [    NumThreads-1:0]            status;
+
+  logic                                           apb_psel;
+  logic                                           apb_penable;
+  logic                                           apb_pwrite;
+  logic           [              11:0]            apb_paddr;
+  logic           [              31:0]            apb_pwdata;
+  logic           [              31:0]            apb_prdata;
+  logic                                           apb_pready;
+  logic                                           apb_pslverr;
+
+  // Links between the neighbor models
+  rf_read_t       [               2:0]            lsu_read;
+  xlen_t          [               2:0]            lsu_read_data;
+  rf_read_t       [               1:0]            lsu_write;
+  xlen_t          [               1:0]            lsu_write_data;
+  logic           [    NumThreads-1:0]            tohost_valid;
+  xlen_t          [    NumThreads-1:0]            tohost_value;
+  logic           [    NumThreads-1:0]            finished;
+  logic           [    NumThreads-1:0]            active;
+  logic           [    NumThreads-1:0]            done;
+  logic           [    NumThreads-1:0]            stop;
+  int unsigned                                    compare_errors;
+  int unsigned                                    tlm_errors;
+  int unsigned                                    measure_errors;
+  logic           [    NumThreads-1:0]            drained;
+
+  // Test settings
+  string                                          test_name;
+  longint                                         max_cycles;
+  longint                                         watchdog_limit;
+  longint                                         reset_at;
+  int unsigned                                    reset_cycles;
+  longint                                         drain_limit;
+  longint                                         progress_every;
+  bit                                             apb_after_reset;
+  bit                                             keep_going;
+  int unsigned                                    wake_delay;
+  int unsigned                                    parked_cycles   [NumThreads];
+  int unsigned                                    wakes;
+
+  // Thread control and interrupt schedule
+  int                                             control_thread;
+  longint                                         park_at;
+  longint                                         wake_at;
+  longint                                         kill_at;
+  longint                                         start_at;
+  int                                             irq_thread;
+  longint                                         irq_at;
+  logic           [    NumThreads-1:0]            hold_mask;
+  longint                                         hold_cycles;
+  logic           [    NumThreads-1:0]            irq_q;
+  longint                                         kill_check_until;
+  longint                                         park_check_until;
+  bit                                             start_pending;
+  bit                                             irq_taken;
+  bit                                             irq_vector_pending;
+  bit                                             irq_return_seen;
+  xlen_t                                          irq_pc;
+  longint                                         irq_retired_after;
+
+  // Run state
+  longint                                         cycle;
+  longint                                         idle_cycles;
+  longint                                         retired_slots;
+  int unsigned                                    tb_errors;
+  bit                                             finishing;
+
+  // Engine
+  ysmt_engine u_engine (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .fe_valid_i    (fe_valid),
+      .fe_count_i    (fe_count),
+      .fe_group_i    (fe_group),
+      .fe_accept_o   (fe_accept),
+      .redirect_o    (redirect),
+      .issue_o       (issue),
+      .cpl_i         (cpl),
+      .load_status_i (load_status),
+      .div_idle_i    (div_idle),
+      .sq_release_i  (sq_release),
+      .flush_o       (flush),
+      .retire_o      (retire),
+      .rf_read_o     (rf_read),
+      .rf_read_data_i(rf_read_data),
+      .irq_i         (irq),
+      .trap_vector_i (trap_vector),
+      .apb_psel_i    (apb_psel),
+      .apb_penable_i (apb_penable),
+      .apb_pwrite_i  (apb_pwrite),
+      .apb_paddr_i   (apb_paddr),
+      .apb_pwdata_i  (apb_pwdata),
+      .apb_prdata_o  (apb_prdata),
+      .apb_pready_o  (apb_pready),
+      .apb_pslverr_o (apb_pslverr),
+      .status_o      (status)
+  );
+
+  // Neighbor models
+  ysmt_tb_frontend u_frontend (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .stop_i     (stop),
+      .fe_valid_o (fe_valid),
+      .fe_count_o (fe_count),
+      .fe_group_o (fe_group),
+      .fe_accept_i(fe_accept),
+      .redirect_i (redirect)
+  );
+
+  ysmt_tb_exec u_exec (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .issue_i         (issue),
+      .flush_i         (flush),
+      .cpl_o           (cpl_exec),
+      .div_idle_o      (div_idle),
+      .retire_i        (retire),
+      .rf_read_i       (rf_read),
+      .rf_read_data_o  (rf_read_data),
+      .trap_vector_o   (trap_vector),
+      .lsu_read_i      (lsu_read),
+      .lsu_read_data_o (lsu_read_data),
+      .lsu_write_i     (lsu_write),
+      .lsu_write_data_i(lsu_write_data)
+  );
+
+  ysmt_tb_lsu u_lsu (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .load_issue_i   (issue[PortLoad]),
+      .store_issue_i  (issue[PortStore]),
+      .flush_i        (flush),
+      .retire_i       (retire),
+      .cpl_o          (cpl_lsu),
+      .load_status_o  (load_status),
+      .sq_release_o   (sq_release),
+      .rf_read_o      (lsu_read),
+      .rf_read_data_i (lsu_read_data),
+      .rf_write_o     (lsu_write),
+      .rf_write_data_o(lsu_write_data),
+      .tohost_valid_o (tohost_valid),
+      .tohost_value_o (tohost_value),
+      .finished_o     (finished)
+  );
+
+  ysmt_tb_compare u_compare (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .retire_i     (retire),
+      .active_o     (active),
+      .done_o       (done),
+      .error_count_o(compare_errors)
+  );
+
+  // Reference model
+  ysmt_tlm u_tlm (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .fe_valid_i    (fe_valid),
+      .fe_count_i    (fe_count),
+      .fe_group_i    (fe_group),
+      .fe_accept_i   (fe_accept),
+      .redirect_i    (redirect),
+      .issue_i       (issue),
+      .cpl_i         (cpl),
+      .load_status_i (load_status),
+      .div_idle_i    (div_idle),
+      .sq_release_i  (sq_release),
+      .flush_i       (flush),
+      .retire_i      (retire),
+      .rf_read_i     (rf_read),
+      .rf_read_data_i(rf_read_data),
+      .irq_i         (irq),
+      .trap_vector_i (trap_vector),
+      .status_i      (status),
+      .error_count_o (tlm_errors),
+      .drained_o     (drained)
+  );
+
+  // Measurement
+  ysmt_tb_measure u_measure (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .fe_accept_i  (fe_accept),
+      .retire_i     (retire),
+      .active_i     (active),
+      .done_i       (done),
+      .error_count_o(measure_errors)
+  );
+
+  assign cpl = cpl_exec | cpl_lsu;
+  assign irq = irq_q;
+
+  // Clock
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // Report a testbench check
+  function automatic void tb_fail(string message);
+    tb_errors++;
+    $display("[%0d] TB ERROR: %s", cycle, message);
+  endfunction
+
+  // Read settings
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
+    if (!$value$plusargs("drain_cycles=%d", drain_limit)) drain_limit = 3000;
+    if (!$value$plusargs("progress_every=%d", progress_every)) progress_every = 20000;
+    apb_after_reset = $test$plusargs("apb_after_reset");
+    keep_going = $test$plusargs("keep_going");
+    if (!$value$plusargs("wake_parked=%d", wake_delay)) wake_delay = 0;
+    if (!$value$plusargs("control_thread=%d", control_thread)) control_thread = 1;
+    if (!$value$plusargs("park_at=%d", park_at)) park_at = 0;
+    if (!$value$plusargs("wake_at=%d", wake_at)) wake_at = 0;
+    if (!$value$plusargs("kill_at=%d", kill_at)) kill_at = 0;
+    if (!$value$plusargs("start_at=%d", start_at)) start_at = 0;
+    if (!$value$plusargs("irq_thread=%d", irq_thread)) irq_thread = 0;
+    if (!$value$plusargs("irq_at=%d", irq_at)) irq_at = 0;
+    if (!$value$plusargs("hold_mask=%h", hold_mask)) hold_mask = '0;
+    if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
+  end
+
+  // Count cycles and retirements
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      idle_cycles <= 0;
+    end else if (retire[0].valid) begin
+      idle_cycles <= 0;
+      retired_slots <= retired_slots + longint'(retire[0].valid) + longint'(retire[1].valid) +
+                       longint'(retire[2].valid) + longint'(retire[3].valid);
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  // Report progress
+  always @(posedge clk) begin
+    if (progress_every != 0 && cycle != 0 && cycle % progress_every == 0) begin
+      $display("[%0d] %s: %0d retired, %0d TLM errors, %0d compare errors", cycle, test_name,
+               retired_slots, tlm_errors, compare_errors);
+    end
+  end
+
+  // Drive one APB access, the setup phase in the current cycle
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = wdata;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    if (!apb_pready) tb_fail("apb_pready low");
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  // Hold reset, release it on a falling edge
+  task automatic apply_reset(int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Read ID in the first cycle after reset
+  task automatic check_apb_after_reset();
+    logic [31:0] value;
+    logic error;
+    apb_access(1'b0, AddrId, '0, value, error);
+    if (value != IdValue || error)
+      tb_fail($sformatf("ID read after reset %h error %0d", value, error));
+  endtask
+
+  // Wake a thread that a WFI has parked
+  task automatic wake_parked_threads();
+    logic [31:0] value;
+    logic error;
+    for (int t = 0; t < NumThreads; t++) begin
+      parked_cycles[t] = (status[t].state == ThreadParked) ? parked_cycles[t] + 1 : 0;
+      if (wake_delay == 0 || parked_cycles[t] < wake_delay) continue;
+      $display("[%0d] %s: thread %0d parked for %0d cycles, waking it", cycle, test_name, t,
+               parked_cycles[t]);
+      apb_access(1'b1, AddrThreadBase + 12'(ThreadStride * t) + OffsetCtrl, CtrlWake, value, error);
+      if (error) tb_fail($sformatf("THREAD_CTRL(%0d) wake write answered with an error", t));
+      parked_cycles[t] = 0;
+      wakes++;
+    end
+  endtask
+
+  // Drain the threads and compare the counters read over APB
+  task automatic finish_test();
+    longint waited;
+    logic [31:0] value;
+    logic error;
+    finishing = 1;
+    stop = '1;
+    waited = 0;
+    while ((drained & active) != active && waited < drain_limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if ((drained & active) != active) begin
+      tb_fail($sformatf(
+              "threads %b not drained %0d cycles after the end", active & ~drained, drain_limit));
+    end else begin
+      $display("[%0d] %s: drained in %0d cycles", cycle, test_name, waited);
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!active[t]) continue;
+      apb_access(1'b0, AddrThreadBase + 12'(ThreadStride * t) + OffsetRetired, '0, value, error);
+      if (error || value != status[t].retired) begin
+        tb_fail($sformatf(
+                "THREAD_RETIRED(%0d) reads %0d error %0d, status shows %0d",
+                t,
+                value,
+                error,
+                status[t].retired
+                ));
+      end
+      apb_access(1'b0, AddrThreadBase + 12'(ThreadStride * t) + OffsetIssued, '0, value, error);
+      if (error || value != status[t].issued) begin
+        tb_fail($sformatf(
+                "THREAD_ISSUED(%0d) reads %0d error %0d, status shows %0d",
+                t,
+                value,
+                error,
+                status[t].issued
+                ));
+      end
+    end
+  endtask
+
+  // Write one thread control register
+  task automatic control_write(int thread, logic [11:0] offset, logic [31:0] value, string what);
+    logic [31:0] rdata;
+    logic error;
+    $display("[%0d] %s: %s thread %0d", cycle, test_name, what, thread);
+    apb_access(1'b1, AddrThreadBase + 12'(ThreadStride * thread) + offset, value, rdata, error);
+    if (error) tb_fail($sformatf("THREAD_CTRL(%0d) %s write answered with an error", thread, what));
+  endtask
+
+  // A thread is empty when every status count is zero
+  function automatic bit thread_empty(int thread);
+    return status[thread].rob_count == 0 && status[thread].iq0_count == 0 &&
+        status[thread].iq1_count == 0 && status[thread].mq_count == 0 &&
+        status[thread].fq_count == 0 && status[thread].int_regs == 0 &&
+        status[thread].fp_regs == 0;
+  endfunction
+
+  // Run the park, wake, kill, start and interrupt schedule
+  task automatic control_threads();
+    int t;
+    t = control_thread;
+
+    // Release the held threads
+    if (hold_cycles != 0 && cycle >= hold_cycles && stop != '0) begin
+      $display("[%0d] %s: releasing threads %b", cycle, test_name, stop);
+      stop = '0;
+    end
+
+    // Park, then check that the thread lets its micro-ops retire
+    if (park_at != 0 && cycle == park_at) begin
+      control_write(t, OffsetCtrl, CtrlPark, "parking");
+      park_check_until = cycle + ControlDeadline;
+    end
+    if (park_check_until != 0) begin
+      if (status[t].state == ThreadParked && status[t].rob_count == 0) begin
+        $display("[%0d] %s: thread %0d parked and empty", cycle, test_name, t);
+        park_check_until = 0;
+      end else if (cycle > park_check_until || (wake_at != 0 && cycle >= wake_at)) begin
+        tb_fail($sformatf("thread %0d not parked and empty: state %0d rob %0d", t,
+                          status[t].state, status[t].rob_count));
+        park_check_until = 0;
+      end
+    end
+    if (wake_at != 0 && cycle == wake_at) control_write(t, OffsetCtrl, CtrlWake, "waking");
+
+    // Kill, then check that every count of the thread drains to zero
+    if (kill_at != 0 && cycle == kill_at) begin
+      u_compare.stop_checking(t);
+      control_write(t, OffsetCtrl, CtrlKill, "killing");
+      kill_check_until = cycle + ControlDeadline;
+    end
+    if (kill_check_until != 0) begin
+      if (status[t].state == ThreadStopped && thread_empty(t)) begin
+        $display("[%0d] %s: thread %0d stopped and every status count is zero", cycle, test_name,
+                 t);
+        kill_check_until = 0;
+      end else if (cycle > kill_check_until || (start_at != 0 && cycle >= start_at)) begin
+        tb_fail($sformatf(
+                "thread %0d after a kill: state %0d rob %0d queues %0d %0d %0d %0d regs %0d %0d", t,
+                status[t].state, status[t].rob_count, status[t].iq0_count, status[t].iq1_count,
+                status[t].mq_count, status[t].fq_count, status[t].int_regs, status[t].fp_regs));
+        kill_check_until = 0;
+      end
+    end
+    if (start_at != 0 && cycle == start_at) begin
+      xlen_t start_pc;
+      start_pc = RegionBase + RegionSize * xlen_t'(t);
+      control_write(t, OffsetStartLo, start_pc[31:0], "setting the start pc of");
+      control_write(t, OffsetStartHi, start_pc[63:32], "setting the start pc of");
+      control_write(t, OffsetCtrl, CtrlStart, "starting");
+      start_pending = 1;
+    end
+
+    // Raise the interrupt, the retire monitor lowers it
+    if (irq_at != 0 && cycle == irq_at) begin
+      $display("[%0d] %s: interrupt request to thread %0d", cycle, test_name, irq_thread);
+      irq_q[irq_thread] = 1'b1;
+    end
+  endtask
+
+  // Check the restart and interrupt slots of the controlled threads
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < NumRetireSlots; i++) begin
+        retire_t slot;
+        slot = retire[i];
+        if (!slot.valid) continue;
+
+        // A started thread retires from its start pc first
+        if (start_pending && int'(slot.thread) == control_thread) begin
+          if (slot.pc != RegionBase + RegionSize * xlen_t'(control_thread)) begin
+            tb_fail($sformatf("thread %0d retires pc %h first after its start", control_thread,
+                              slot.pc));
+          end else begin
+            $display("[%0d] %s: thread %0d runs again from its start pc", cycle, test_name,
+                     control_thread);
+          end
+          start_pending = 0;
+        end
+
+        if (int'(slot.thread) != irq_thread || irq_at == 0) continue;
+        if (irq_taken) irq_retired_after++;
+        if (irq_taken && !slot.trap && slot.pc == irq_pc) irq_return_seen = 1;
+        if (irq_vector_pending) begin
+          irq_vector_pending = 0;
+          if (slot.pc != trap_vector[irq_thread])
+            tb_fail($sformatf("thread %0d retires pc %h after its interrupt, trap vector %h",
+                              irq_thread, slot.pc, trap_vector[irq_thread]));
+        end
+        if (slot.intr) begin
+          if (!irq_q[irq_thread] || irq_taken) tb_fail("interrupt slot without a request");
+
+          // Lower the request after the reference model has sampled it in this cycle
+          if (!slot.trap || slot.cause != 6'd11 || slot.npc != trap_vector[irq_thread] ||
+              slot.rd_class != RegNone || slot.store) begin
+            tb_fail($sformatf("interrupt slot trap %0d cause %0d npc %h rd class %0d store %0d",
+                              slot.trap, slot.cause, slot.npc, slot.rd_class, slot.store));
+          end
+          $display("[%0d] %s: thread %0d interrupt taken at pc %h, vector %h", cycle, test_name,
+                   irq_thread, slot.pc, slot.npc);
+          irq_q[irq_thread] <= 1'b0;
+          irq_taken = 1;
+          irq_vector_pending = 1;
+          irq_pc = slot.pc;
+        end
+      end
+    end
+  end
+
+  // Report what the schedule left undone
+  function automatic void check_control_end();
+    if (irq_at != 0 && !irq_taken) tb_fail($sformatf("thread %0d interrupt never taken", irq_thread));
+    if (irq_taken && !irq_return_seen)
+      tb_fail($sformatf("thread %0d never returned to the interrupted pc %h", irq_thread, irq_pc));
+    if (start_pending) tb_fail($sformatf("thread %0d retired nothing after its start", control_thread));
+    if (kill_check_until != 0) tb_fail("kill check still pending at the end");
+    if (park_check_until != 0) tb_fail("park check still pending at the end");
+  endfunction
+
+  // Print the verdict and stop
+  task automatic end_test(string reason);
+    bit pass;
+    u_tlm.report();
+    u_measure.report();
+    check_control_end();
+    $display(
+        "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d compare errors, %0d testbench errors, %0d measurement errors",
+        test_name, cycle, retired_slots, tlm_errors, compare_errors, tb_errors, measure_errors);
+    pass = (reason == "") && tlm_errors == 0 && compare_errors == 0 && tb_errors == 0 &&
+        measure_errors == 0;
+    if (pass) $display("PASS %s", test_name);
+    else $display("FAIL %s%s", test_name, (reason == "") ? "" : {" (", reason, ")"});
+    $finish;
+  endtask
+
+  // Test sequence
+  initial begin
+    cycle = 0;
+    idle_cycles = 0;
+    retired_slots = 0;
+    tb_errors = 0;
+    finishing = 0;
+    wakes = 0;
+    for (int t = 0; t < NumThreads; t++) parked_cycles[t] = 0;
+    irq_q = '0;
+    kill_check_until = 0;
+    park_check_until = 0;
+    start_pending = 0;
+    irq_taken = 0;
+    irq_vector_pending = 0;
+    irq_return_seen = 0;
+    irq_pc = '0;
+    irq_retired_after = 0;
+    stop = hold_mask;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    rst_n = 1'b0;
+    #1;
+    $display("[0] %s: start, max %0d cycles, watchdog %0d, reset at %0d", test_name, max_cycles,
+             watchdog_limit, reset_at);
+    @(negedge clk);
+    apply_reset(5);
+    if (apb_after_reset) check_apb_after_reset();
+
+    // Reset once more in mid-traffic
+    if (reset_at != 0) begin
+      while (cycle < reset_at) @(negedge clk);
+      $display("[%0d] %s: reset in mid-traffic for %0d cycles", cycle, test_name, reset_cycles);
+      #(ClockPeriod / 4);
+      rst_n = 1'b0;
+      @(negedge clk);
+      apply_reset(reset_cycles);
+      if (apb_after_reset) check_apb_after_reset();
+      $display("[%0d] %s: out of reset", cycle, test_name);
+    end
+
+    // Wait for every program to end
+    while (active == '0 || (done & active) != active || (irq_taken && !irq_return_seen) ||
+           start_pending || (start_at != 0 && cycle <= start_at) || (irq_at != 0 && !irq_taken && cycle < irq_at + ControlDeadline)) begin
+      @(negedge clk);
+      wake_parked_threads();
+      control_threads();
+      if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0))
+        end_test("errors");
+    end
+    $display("[%0d] %s: every program matched its reference, draining", cycle, test_name);
+    finish_test();
+    end_test("");
+  end
+
+  // Watchdog and cycle limit
+  always @(negedge clk) begin
+    if (rst_n && idle_cycles > watchdog_limit && !(finishing && (drained & active) == active)) begin
+      end_test($sformatf("watchdog: no retirement for %0d cycles", idle_cycles));
+    end
+    if (cycle > max_cycles) end_test($sformatf("cycle limit %0d reached", max_cycles));
+  end
+
+  // The program reports its own result through tohost
+  always @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      if (rst_n && tohost_valid[t] && tohost_value[t] != 64'd1) begin
+        tb_fail($sformatf("thread %0d program reports failure code %0d", t, tohost_value[t] >> 1));
+      end
+    end
+  end
+
+endmodule

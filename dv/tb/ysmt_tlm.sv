@@ -1,0 +1,1631 @@
+// Engine reference model
+
+module ysmt_tlm
+  import ysmt_pkg::*;
+#(
+    parameter int unsigned ProgressBound = 32,
+    parameter int unsigned QuietCycles = 8,
+    parameter int unsigned WalkWindow = 400
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic      [NumThreads-1:0]            fe_valid_i,
+    input count_t    [NumThreads-1:0]            fe_count_i,
+    input fe_uop_t   [NumThreads-1:0][Width-1:0] fe_group_i,
+    input count_t    [NumThreads-1:0]            fe_accept_i,
+    input redirect_t [NumThreads-1:0]            redirect_i,
+
+    input issue_t       [NumIssuePorts-1:0] issue_i,
+    input cpl_t         [  NumCplPorts-1:0] cpl_i,
+    input load_status_t                     load_status_i,
+    input logic         [   NumThreads-1:0] div_idle_i,
+    input logic         [   NumThreads-1:0] sq_release_i,
+
+    input flush_t   [    NumThreads-1:0] flush_i,
+    input retire_t  [NumRetireSlots-1:0] retire_i,
+    input rf_read_t [NumRetireSlots-1:0] rf_read_i,
+    input xlen_t    [NumRetireSlots-1:0] rf_read_data_i,
+
+    input logic  [NumThreads-1:0] irq_i,
+    input xlen_t [NumThreads-1:0] trap_vector_i,
+
+    input thread_status_t [NumThreads-1:0] status_i,
+
+    output int unsigned                  error_count_o,
+    output logic        [NumThreads-1:0] drained_o
+);
+
+  localparam int unsigned SeqSpace = 1 << SeqW;
+  localparam int unsigned SeqHalf = SeqSpace / 2;
+  localparam int unsigned NoProducer = 'hffff;
+
+  // Register states seen at the ports
+  typedef enum logic [1:0] {
+    PregFree,
+    PregCommitted,
+    PregInFlight
+  } preg_state_e;
+
+  typedef struct {
+    preg_state_e state;
+    int unsigned thread;
+    int unsigned tag;
+  } preg_info_t;
+
+  // One micro-op taken from the front end
+  typedef struct {
+    bit           live;
+    bit           killed;
+    fe_uop_t      uop;
+    longint       accept_cycle;
+    longint       kill_cycle;
+    sq_idx_t      sq_idx;
+    reg_class_e   dst_class;
+    reg_class_e   src_class[2];
+    areg_t        src_arch[2];
+    int unsigned  src_producer[2];
+    int unsigned  issues;
+    int unsigned  completions;
+    longint       first_issue;
+    longint       last_issue;
+    int unsigned  last_port;
+    rob_idx_t     rob_idx;
+    bit           dst_known;
+    preg_t        dst;
+    bit           completed;
+    longint       cpl_cycle;
+    int unsigned  cpl_port;
+    bit           exception;
+    cause_t       cause;
+    bit           refetch;
+    bit           mispredict;
+    xlen_t        target;
+    longint       data_ready;
+    bit           status_seen;
+    load_status_e last_status;
+  } entry_t;
+
+  typedef struct {
+    bit     valid;
+    seq_t   seq;
+    xlen_t  target;
+    longint cycle;
+  } mispredict_t;
+
+  typedef struct {
+    bit     valid;
+    seq_t   seq;
+    xlen_t  pc;
+    insn_t  insn;
+    longint cycle;
+  } head_record_t;
+
+  entry_t       entries               [NumThreads] [SeqSpace];
+  preg_info_t   pregs                 [         2] [     256];
+  preg_t        committed_map         [NumThreads] [       2] [NumArchRegs];
+  int unsigned  producer_map          [NumThreads] [       2] [NumArchRegs];
+
+  seq_t         head_seq              [NumThreads];
+  seq_t         next_seq              [NumThreads];
+  int unsigned  live_count            [NumThreads];
+  sq_idx_t      next_sq_idx           [NumThreads];
+  int           sq_held               [NumThreads];
+  mispredict_t  mispredict_now        [NumThreads];
+  mispredict_t  mispredict_due        [NumThreads];
+  head_record_t last_flush_head       [NumThreads];
+  head_record_t last_trap             [NumThreads];
+  longint       last_event            [NumThreads];
+  longint       last_flush            [NumThreads];
+  bit           walk_possible         [NumThreads];
+  longint       last_div_busy         [NumThreads];
+  seq_t         unissued_seq          [NumThreads];
+  longint       unissued_since        [NumThreads];
+  bit           irq_seen              [NumThreads];
+  bit           serial_wait           [NumThreads];
+  seq_t         serial_seq            [NumThreads];
+  longint       serial_accept         [NumThreads];
+
+  // Counters of the whole run
+  longint       accepted              [NumThreads];
+  longint       retired               [NumThreads];
+  longint       retired_insns         [NumThreads];
+  longint       killed                [NumThreads];
+  longint       issued                [NumThreads];
+  longint       replayed              [NumThreads];
+  longint       flushes               [NumThreads];
+  longint       mispredict_flushes    [NumThreads];
+  longint       full_flushes          [NumThreads];
+  longint       trap_slots            [NumThreads];
+  longint       cycle;
+  int unsigned  cycles_since_reset;
+  int unsigned  errors;
+  int unsigned  max_printed;
+  bit           trace;
+  int unsigned  max_wait;
+  int unsigned  thread_max_wait       [NumThreads];
+  int unsigned  flush_ready_kills     [NumThreads];
+  int unsigned  flush_reuses;
+  int unsigned  double_flush_accepts;
+  int unsigned  double_flushes;
+  longint       preg_flush_cycle      [         2] [     256];
+  int unsigned  preg_flush_thread     [         2] [     256];
+  int unsigned  progress_samples;
+  int unsigned  max_int_inflight;
+  int unsigned  max_fp_inflight;
+  int unsigned  max_rob_total;
+  int unsigned  drain_checks;
+  int unsigned  stable_checks;
+  int unsigned  boundary_head_flushes;
+  int unsigned  boundary_next_flushes;
+  int unsigned  resets_seen;
+  int unsigned  first_cycle_offers;
+
+  // Load status expected this cycle from loads presented three cycles earlier
+  typedef struct {
+    bit      valid;
+    thread_t thread;
+    seq_t    seq;
+  } load_expect_t;
+  load_expect_t load_expect[LoadStatusDelay+1];
+
+  rf_read_t [NumRetireSlots-1:0] rf_read_prev;
+  xlen_t    [NumRetireSlots-1:0] rf_data_prev;
+
+  assign error_count_o = errors;
+
+  // Report one mismatch
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= max_printed) $display("[%0d] TLM ERROR: %s", cycle, message);
+    if (errors == max_printed + 1) $display("[%0d] TLM: further errors not printed", cycle);
+  endfunction
+
+  function automatic int unsigned class_index(reg_class_e rclass);
+    return (rclass == RegFp) ? 1 : 0;
+  endfunction
+
+  function automatic int unsigned pool_size(reg_class_e rclass);
+    return (rclass == RegFp) ? NumFpPregs : NumIntPregs;
+  endfunction
+
+  function automatic int unsigned seq_distance(seq_t a, seq_t base);
+    seq_t distance;
+    distance = a - base;
+    return int'(distance);
+  endfunction
+
+  function automatic string uop_name(int unsigned thread, seq_t seq);
+    return $sformatf("t%0d seq %0d pc %h", thread, seq, entries[thread][seq].uop.pc);
+  endfunction
+
+  function automatic bit class_on_port(uop_class_e uop_class, int unsigned port);
+    case (port)
+      PortAlu0, PortAlu1: return uop_class == UopAlu;
+      PortAluBr:          return uop_class == UopAlu || uop_class == UopBranch;
+      PortMdu:            return uop_class == UopMul || uop_class == UopDiv;
+      PortLoad:           return uop_class == UopLoad;
+      PortStore:          return uop_class == UopStore;
+      PortFp:             return uop_class == UopFp;
+      default:            return 0;
+    endcase
+  endfunction
+
+  // A serializing micro-op runs on ALU/BR whatever its class
+  function automatic bit has_port(int unsigned thread, seq_t seq);
+    if (entries[thread][seq].uop.exception) return 0;
+    return entries[thread][seq].uop.uop_class != UopNone;
+  endfunction
+
+  // Destination class after rename: none for x0 and for front-end exceptions
+  function automatic reg_class_e renamed_dst(fe_uop_t uop);
+    if (uop.exception) return RegNone;
+    if (uop.dst_class == RegInt && uop.dst == 0) return RegNone;
+    return uop.dst_class;
+  endfunction
+
+  // Cycle from which a consumer may read the result
+  function automatic longint result_ready(int unsigned thread, seq_t seq);
+    entry_t producer;
+    producer = entries[thread][seq];
+    if (!has_port(thread, seq)) return producer.accept_cycle + 3;
+    if (producer.issues == 0) return -1;
+    case (producer.uop.uop_class)
+      UopAlu, UopBranch: return producer.last_issue + 1;
+      UopFp:             return producer.last_issue + 2;
+      UopMul:            return producer.last_issue + 3;
+      UopDiv:            return producer.completed ? producer.cpl_cycle + 1 : -1;
+      UopLoad: begin
+        if (producer.completed && producer.cpl_port == CplRefill) return producer.cpl_cycle + 1;
+        return producer.last_issue + 4;
+      end
+      default:           return producer.last_issue + 1;
+    endcase
+  endfunction
+
+  // Clear every piece of state, as a reset of the engine does
+  function automatic void reset_model();
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int s = 0; s < SeqSpace; s++) begin
+        entries[t][s].live   = 0;
+        entries[t][s].killed = 0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int a = 0; a < NumArchRegs; a++) producer_map[t][c][a] = NoProducer;
+      end
+      head_seq[t] = '0;
+      next_seq[t] = '0;
+      live_count[t] = 0;
+      next_sq_idx[t] = '0;
+      sq_held[t] = 0;
+      mispredict_now[t].valid = 0;
+      mispredict_due[t].valid = 0;
+      last_flush_head[t].valid = 0;
+      last_trap[t].valid = 0;
+      last_event[t] = cycle;
+      last_flush[t] = cycle;
+      walk_possible[t] = 0;
+      last_div_busy[t] = cycle;
+      unissued_seq[t] = '0;
+      unissued_since[t] = cycle;
+      irq_seen[t] = 0;
+      serial_wait[t] = 0;
+      accepted[t] = 0;
+      retired[t] = 0;
+      retired_insns[t] = 0;
+      issued[t] = 0;
+      replayed[t] = 0;
+    end
+
+    // Map x1..x31 of T to 31T+1 on, f0..f31 to 32T on
+    for (int p = 0; p < 256; p++) begin
+      pregs[0][p].state = PregFree;
+      pregs[1][p].state = PregFree;
+    end
+    pregs[0][0].state = PregCommitted;
+    pregs[0][0].thread = 0;
+    pregs[0][0].tag = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      committed_map[t][0][0] = '0;
+      for (int a = 1; a < NumArchRegs; a++) begin
+        committed_map[t][0][a] = preg_t'(31 * t + a);
+        pregs[0][31*t+a].state = PregCommitted;
+        pregs[0][31*t+a].thread = t;
+        pregs[0][31*t+a].tag = a;
+      end
+      for (int a = 0; a < NumArchRegs; a++) begin
+        committed_map[t][1][a] = preg_t'(32 * t + a);
+        pregs[1][32*t+a].state = PregCommitted;
+        pregs[1][32*t+a].thread = t;
+        pregs[1][32*t+a].tag = a;
+      end
+    end
+    for (int d = 0; d <= LoadStatusDelay; d++) load_expect[d].valid = 0;
+    rf_read_prev = '0;
+    rf_data_prev = '0;
+  endfunction
+
+  // Rebuild the newest writer of each register after a flush
+  function automatic void rebuild_producers(int unsigned thread);
+    seq_t seq;
+    for (int c = 0; c < 2; c++) begin
+      for (int a = 0; a < NumArchRegs; a++) producer_map[thread][c][a] = NoProducer;
+    end
+    seq = head_seq[thread];
+    for (int n = 0; n < live_count[thread]; n++) begin
+      if (entries[thread][seq].dst_class != RegNone) begin
+        producer_map[thread][class_index(entries[thread][seq].dst_class)][
+            entries[thread][seq].uop.dst] = seq;
+      end
+      seq++;
+    end
+  endfunction
+
+  // Find a live entry by thread and sequence number
+  function automatic bit lookup(int unsigned thread, seq_t seq, string what);
+    if (thread >= NumThreads) begin
+      fail($sformatf("%s: thread %0d out of range", what, thread));
+      return 0;
+    end
+    if (entries[thread][seq].live) return 1;
+    if (entries[thread][seq].killed) begin
+      fail($sformatf(
+           "%s of killed micro-op t%0d seq %0d (killed in cycle %0d)",
+           what,
+           thread,
+           seq,
+           entries[thread][seq].kill_cycle
+           ));
+    end else begin
+      fail($sformatf("%s of unknown micro-op t%0d seq %0d", what, thread, seq));
+    end
+    return 0;
+  endfunction
+
+  // Take completions before the flushes of the same cycle
+  function automatic void take_completions();
+    for (int p = 0; p < NumCplPorts; p++) begin
+      cpl_t cpl;
+      int unsigned t;
+      cpl = cpl_i[p];
+      if (!cpl.valid) continue;
+      t = cpl.thread;
+      if (!lookup(t, cpl.seq, $sformatf("completion on port %0d", p))) continue;
+      last_event[t] = cycle;
+      if (entries[t][cpl.seq].issues == 0) begin
+        fail($sformatf("completion on port %0d of %s that was never issued", p, uop_name(t, cpl.seq)
+             ));
+        continue;
+      end
+      if (cpl.rob_idx != entries[t][cpl.seq].rob_idx) begin
+        fail($sformatf(
+             "completion of %s echoes rob_idx %0d, issued with %0d",
+             uop_name(
+                 t, cpl.seq
+             ),
+             cpl.rob_idx,
+             entries[t][cpl.seq].rob_idx
+             ));
+      end
+
+      // Check the port against the class
+      if (entries[t][cpl.seq].uop.serialize) begin
+        if (p != PortAluBr)
+          fail($sformatf("serializing %s completes on port %0d", uop_name(t, cpl.seq), p));
+      end else
+        case (entries[t][cpl.seq].uop.uop_class)
+          UopAlu, UopBranch: begin
+            if (p != entries[t][cpl.seq].last_port) begin
+              fail($sformatf(
+                   "%s issued on port %0d completes on port %0d",
+                   uop_name(
+                       t, cpl.seq
+                   ),
+                   entries[t][cpl.seq].last_port,
+                   p
+                   ));
+            end
+          end
+          UopMul:
+          if (p != PortMdu)
+            fail($sformatf("multiply %s completes on port %0d", uop_name(t, cpl.seq), p));
+          UopDiv:
+          if (p != CplDiv)
+            fail($sformatf("divide %s completes on port %0d", uop_name(t, cpl.seq), p));
+          UopLoad: begin
+            if (p != PortLoad && p != CplRefill) begin
+              fail($sformatf("load %s completes on port %0d", uop_name(t, cpl.seq), p));
+            end
+          end
+          UopStore:
+          if (p != PortStore)
+            fail($sformatf("store %s completes on port %0d", uop_name(t, cpl.seq), p));
+          UopFp:
+          if (p != PortFp) fail($sformatf("FP %s completes on port %0d", uop_name(t, cpl.seq), p));
+          default:
+          fail($sformatf("%s without a port completes on port %0d", uop_name(t, cpl.seq), p));
+        endcase
+      if ((p == CplDiv || p == CplRefill) &&
+          (cpl.dst_class != entries[t][cpl.seq].dst_class ||
+           (cpl.dst_class != RegNone && cpl.dst != entries[t][cpl.seq].dst))) begin
+        fail($sformatf(
+             "late completion of %s names register %0d/%0d, issued with %0d/%0d",
+             uop_name(
+                 t, cpl.seq
+             ),
+             cpl.dst_class,
+             cpl.dst,
+             entries[t][cpl.seq].dst_class,
+             entries[t][cpl.seq].dst
+             ));
+      end
+
+      entries[t][cpl.seq].completions++;
+      if (entries[t][cpl.seq].completions > entries[t][cpl.seq].issues) begin
+        fail($sformatf(
+             "%s completes %0d times after %0d issues",
+             uop_name(
+                 t, cpl.seq
+             ),
+             entries[t][cpl.seq].completions,
+             entries[t][cpl.seq].issues
+             ));
+      end
+      entries[t][cpl.seq].completed = 1;
+      entries[t][cpl.seq].cpl_cycle = cycle;
+      entries[t][cpl.seq].cpl_port = p;
+      entries[t][cpl.seq].exception = cpl.exception;
+      entries[t][cpl.seq].cause = cpl.cause;
+      entries[t][cpl.seq].refetch = cpl.refetch;
+      entries[t][cpl.seq].mispredict = (p == PortAluBr) && cpl.mispredict;
+      entries[t][cpl.seq].target = cpl.target;
+      if (cpl.refetch && p != PortLoad && p != PortStore && p != CplRefill) begin
+        fail($sformatf("refetch reported on port %0d", p));
+      end
+      if (cpl.mispredict && p != PortAluBr) fail($sformatf("mispredict reported on port %0d", p));
+
+      // Remember a mispredict, taken in the next cycle
+      if (p == PortAluBr && cpl.mispredict) begin
+        mispredict_now[t].valid = 1;
+        mispredict_now[t].seq = cpl.seq;
+        mispredict_now[t].target = cpl.target;
+        mispredict_now[t].cycle = cycle;
+      end
+    end
+  endfunction
+
+  // Load status, exactly three cycles after the load was presented
+  function automatic void take_load_status();
+    load_expect_t expected;
+    for (int d = LoadStatusDelay; d > 0; d--) load_expect[d] = load_expect[d-1];
+    load_expect[0].valid = 0;
+    expected = load_expect[LoadStatusDelay];
+    if (expected.valid && !load_status_i.valid) begin
+      fail($sformatf(
+           "no load status for t%0d seq %0d presented in cycle %0d",
+           expected.thread,
+           expected.seq,
+           cycle - LoadStatusDelay
+           ));
+    end else if (!expected.valid && load_status_i.valid) begin
+      fail($sformatf(
+           "load status for t%0d seq %0d without a load three cycles earlier",
+           load_status_i.thread,
+           load_status_i.seq
+           ));
+    end else if (expected.valid &&
+                 (expected.thread != load_status_i.thread || expected.seq != load_status_i.seq)) begin
+      fail($sformatf(
+           "load status for t%0d seq %0d, expected t%0d seq %0d",
+           load_status_i.thread,
+           load_status_i.seq,
+           expected.thread,
+           expected.seq
+           ));
+    end
+    if (load_status_i.valid && load_status_i.thread < NumThreads &&
+        entries[load_status_i.thread][load_status_i.seq].live) begin
+      entries[load_status_i.thread][load_status_i.seq].status_seen = 1;
+      entries[load_status_i.thread][load_status_i.seq].last_status = load_status_i.status;
+    end
+  endfunction
+
+  // Check the retire slots against the oldest micro-ops and the reads of C+1
+  function automatic void take_retire();
+    bit gap;
+    int unsigned thread;
+    gap = 0;
+    thread = retire_i[0].thread;
+    for (int i = 0; i < NumRetireSlots; i++) begin
+      retire_t slot;
+      seq_t seq;
+      entry_t entry;
+      slot = retire_i[i];
+      if (!slot.valid) begin
+        gap = 1;
+        if (rf_read_prev[i].valid) fail($sformatf("register read for empty retire slot %0d", i));
+        continue;
+      end
+      if (gap) fail($sformatf("retire slot %0d valid after an empty slot", i));
+      if (slot.thread != thread)
+        fail($sformatf("retire slot %0d of thread %0d beside thread %0d", i, slot.thread, thread));
+      if (slot.thread >= NumThreads) continue;
+      thread = slot.thread;
+      last_event[thread] = cycle;
+
+      if (trace) begin
+        $display("[%0d] TLM retire t%0d pc %h trap %0d cause %0d, head seq %0d pc %h", cycle,
+                 thread, slot.pc, slot.trap, slot.cause, head_seq[thread],
+                 entries[thread][head_seq[thread]].uop.pc);
+      end
+
+      // Trap slots name the head even when the flush has already killed it
+      if (slot.trap) begin
+        trap_slots[thread]++;
+        retired[thread]++;
+        if (slot.rd_class != RegNone) fail("trap slot with a destination");
+        if (rf_read_prev[i].valid) fail("register read for a trap slot");
+        if (slot.npc != trap_vector_i[thread]) begin
+          fail($sformatf("trap slot npc %h, trap vector %h", slot.npc, trap_vector_i[thread]));
+        end
+        if (slot.intr && (slot.cause != 6'd11 || !irq_seen[thread])) begin
+          fail($sformatf("interrupt slot with cause %0d, irq seen %0d", slot.cause, irq_seen[thread]
+               ));
+        end
+        if (live_count[thread] != 0 && entries[thread][head_seq[thread]].uop.pc == slot.pc &&
+            entries[thread][head_seq[thread]].uop.insn == slot.insn && !slot.intr) begin
+          seq   = head_seq[thread];
+          entry = entries[thread][seq];
+          if (!entry.uop.exception && !(entry.completed && entry.exception)) begin
+            fail($sformatf("trap slot for %s, which raised no exception", uop_name(thread, seq)));
+          end else if ((entry.uop.exception ? entry.uop.cause : entry.cause) != slot.cause) begin
+            fail($sformatf(
+                 "trap slot cause %0d for %s, raised %0d",
+                 slot.cause,
+                 uop_name(
+                     thread, seq
+                 ),
+                 entry.uop.exception ? entry.uop.cause : entry.cause
+                 ));
+          end
+          last_trap[thread].valid = 1;
+          last_trap[thread].seq   = seq;
+          last_trap[thread].cycle = cycle;
+          retire_entry(thread, seq, 0);
+        end else if (live_count[thread] != 0 && entries[thread][head_seq[thread]].uop.pc == slot.pc &&
+                     slot.intr) begin
+          // The interrupted micro-op stays for the full flush to kill
+        end else if (last_flush_head[thread].valid && cycle - last_flush_head[thread].cycle <= 4 &&
+                     last_flush_head[thread].pc == slot.pc &&
+                     (slot.intr || last_flush_head[thread].insn == slot.insn)) begin
+          last_flush_head[thread].valid = 0;
+        end else begin
+          fail($sformatf(
+               "trap slot pc %h insn %h does not name the head of thread %0d (head pc %h)",
+               slot.pc,
+               slot.insn,
+               thread,
+               (live_count[thread] != 0) ? entries[thread][head_seq[thread]].uop.pc : '0
+               ));
+        end
+        continue;
+      end
+
+      // Match a normal slot with the oldest micro-op
+      if (live_count[thread] == 0) begin
+        fail($sformatf("retire of pc %h with nothing in flight on thread %0d", slot.pc, thread));
+        continue;
+      end
+      seq   = head_seq[thread];
+      entry = entries[thread][seq];
+      if (slot.pc != entry.uop.pc || slot.insn != entry.uop.insn) begin
+        fail($sformatf(
+             "retire slot %0d pc %h insn %h, oldest is %s insn %h",
+             i,
+             slot.pc,
+             slot.insn,
+             uop_name(
+                 thread, seq
+             ),
+             entry.uop.insn
+             ));
+      end
+      if (slot.intr) fail("interrupt flag without trap");
+      if (has_port(thread, seq) && !entry.completed) begin
+        fail($sformatf("%s retires before it completed", uop_name(thread, seq)));
+      end
+      if (entry.uop.exception || (entry.completed && entry.exception)) begin
+        fail($sformatf("%s retires normally after an exception", uop_name(thread, seq)));
+      end
+      if (entry.completed && entry.refetch)
+        fail($sformatf("%s retires after a refetch", uop_name(thread, seq)));
+      if (slot.store != (entry.uop.uop_class == UopStore)) begin
+        fail($sformatf("%s store flag %0d", uop_name(thread, seq), slot.store));
+      end
+      if (entry.uop.serialize) begin
+        // Returns and fences resolve their own next pc
+      end else if (entry.uop.branch) begin
+        if (entry.completed && slot.npc != entry.target) begin
+          fail($sformatf(
+               "%s npc %h, resolved target %h", uop_name(thread, seq), slot.npc, entry.target));
+        end
+      end else if (slot.npc != entry.uop.pc + 64'd4) begin
+        fail($sformatf("%s npc %h, expected pc + 4", uop_name(thread, seq), slot.npc));
+      end
+
+      // Check the destination and its register read
+      if (slot.rd_class != entry.dst_class ||
+          (entry.dst_class != RegNone && slot.rd != entry.uop.dst)) begin
+        fail($sformatf(
+             "%s retires rd %0d/%0d, expected %0d/%0d",
+             uop_name(
+                 thread, seq
+             ),
+             slot.rd_class,
+             slot.rd,
+             entry.dst_class,
+             entry.uop.dst
+             ));
+      end
+      if (entry.dst_class == RegNone) begin
+        if (rf_read_prev[i].valid)
+          fail($sformatf("register read for %s without destination", uop_name(thread, seq)));
+        if (slot.rd_wdata != 0)
+          fail($sformatf(
+               "%s without destination shows wdata %h", uop_name(thread, seq), slot.rd_wdata));
+      end else begin
+        if (!rf_read_prev[i].valid || rf_read_prev[i].rclass != entry.dst_class) begin
+          fail($sformatf(
+               "no register read in C+1 for retire slot %0d (%s)", i, uop_name(thread, seq)));
+        end else begin
+          if (entry.dst_known && rf_read_prev[i].preg != entry.dst) begin
+            fail($sformatf(
+                 "%s reads register %0d at retire, issued with %0d",
+                 uop_name(
+                     thread, seq
+                 ),
+                 rf_read_prev[i].preg,
+                 entry.dst
+                 ));
+          end
+          if (!entry.dst_known) claim_dst(thread, seq, rf_read_prev[i].preg);
+          if (slot.rd_wdata != rf_data_prev[i]) begin
+            fail($sformatf(
+                 "%s wdata %h, register file returned %h",
+                 uop_name(
+                     thread, seq
+                 ),
+                 slot.rd_wdata,
+                 rf_data_prev[i]
+                 ));
+          end
+        end
+      end
+      retire_entry(thread, seq, 1);
+    end
+  endfunction
+
+  // Remove the head entry and commit its mapping
+  function automatic void retire_entry(int unsigned thread, seq_t seq, bit normal);
+    entry_t entry;
+    entry = entries[thread][seq];
+
+    // Check the reads of each source against its producer's result
+    if (normal) begin
+      for (int k = 0; k < 2; k++) begin
+        longint ready;
+        if (entry.src_producer[k] == NoProducer || !has_port(thread, seq)) continue;
+        ready = result_ready(thread, seq_t'(entry.src_producer[k]));
+        if (ready < 0 || entry.last_issue < ready) begin
+          fail($sformatf(
+               "%s last presented in cycle %0d, source %0d of seq %0d readable from %0d",
+               uop_name(
+                   thread, seq
+               ),
+               entry.last_issue,
+               k,
+               entry.src_producer[k],
+               ready
+               ));
+        end
+      end
+    end
+
+    if (normal && entry.dst_class != RegNone && entry.dst_known) begin
+      int unsigned c;
+      preg_t old;
+      c = class_index(entry.dst_class);
+      old = committed_map[thread][c][entry.uop.dst];
+      pregs[c][old].state = PregFree;
+      pregs[c][entry.dst].state = PregCommitted;
+      pregs[c][entry.dst].thread = thread;
+      pregs[c][entry.dst].tag = entry.uop.dst;
+      committed_map[thread][c][entry.uop.dst] = entry.dst;
+    end
+    // A trapped micro-op gives its register back, as the full flush that follows does
+    if (!normal && entry.dst_known) begin
+      int unsigned c;
+      c = class_index(entry.dst_class);
+      if (pregs[c][entry.dst].state == PregInFlight && pregs[c][entry.dst].tag == seq) begin
+        pregs[c][entry.dst].state = PregFree;
+      end
+    end
+    if (entry.dst_class != RegNone && producer_map[thread][class_index(
+            entry.dst_class
+        )][entry.uop.dst] == seq) begin
+      producer_map[thread][class_index(entry.dst_class)][entry.uop.dst] = NoProducer;
+    end
+    // Nothing younger is taken before a serializing micro-op commits, two cycles before this
+    if (serial_wait[thread] && serial_seq[thread] == seq) begin
+      serial_wait[thread] = 0;
+      if (serial_accept[thread] < cycle - 2) begin
+        fail($sformatf(
+             "pc %h taken in cycle %0d while serializing %s retires in %0d",
+             entries[thread][seq+1'b1].uop.pc,
+             serial_accept[thread],
+             uop_name(
+                 thread, seq
+             ),
+             cycle
+             ));
+      end
+    end
+    if (normal) retired_insns[thread]++;
+    if (normal) retired[thread]++;
+    entries[thread][seq].live = 0;
+    head_seq[thread] = seq + 1'b1;
+    live_count[thread]--;
+  endfunction
+
+  // Take a register for an in-flight destination
+  function automatic void claim_dst(int unsigned thread, seq_t seq, preg_t preg);
+    int unsigned c;
+    c = class_index(entries[thread][seq].dst_class);
+    if (preg >= pool_size(entries[thread][seq].dst_class) || (c == 0 && preg == 0)) begin
+      fail($sformatf("%s gets register %0d outside its pool", uop_name(thread, seq), preg));
+      return;
+    end
+    if (pregs[c][preg].state == PregCommitted) begin
+      fail($sformatf(
+           "%s writes register %0d/%0d, mapped to t%0d r%0d",
+           uop_name(
+               thread, seq
+           ),
+           c,
+           preg,
+           pregs[c][preg].thread,
+           pregs[c][preg].tag
+           ));
+    end else if (pregs[c][preg].state == PregInFlight) begin
+      fail($sformatf(
+           "%s writes register %0d/%0d, live destination of t%0d seq %0d",
+           uop_name(
+               thread, seq
+           ),
+           c,
+           preg,
+           pregs[c][preg].thread,
+           pregs[c][preg].tag
+           ));
+    end
+    if (preg_flush_cycle[c][preg] != 0 && preg_flush_thread[c][preg] != thread &&
+        cycle - preg_flush_cycle[c][preg] <= 16) begin
+      flush_reuses++;
+    end
+    preg_flush_cycle[c][preg] = 0;
+    pregs[c][preg].state = PregInFlight;
+    pregs[c][preg].thread = thread;
+    pregs[c][preg].tag = seq;
+    entries[thread][seq].dst_known = 1;
+    entries[thread][seq].dst = preg;
+  endfunction
+
+  // Check flushes and redirects
+  function automatic void take_flushes();
+    for (int t = 0; t < NumThreads; t++) begin
+      flush_t flush;
+      redirect_t redirect;
+      int unsigned distance;
+      bit boundary_is_trap;
+      flush = flush_i[t];
+      redirect = redirect_i[t];
+
+      if (redirect.valid && fe_accept_i[t] != 0)
+        fail($sformatf("thread %0d accepts in a redirect cycle", t));
+      if (redirect.valid && !flush.valid && redirect.kind != RedirectResume) begin
+        fail($sformatf("redirect kind %0d of thread %0d without a flush", redirect.kind, t));
+      end
+      if (!flush.valid) begin
+        if (mispredict_due[t].valid && entries[t][mispredict_due[t].seq].live) begin
+          fail($sformatf(
+               "mispredict of %s reported in cycle %0d is not taken",
+               uop_name(
+                   t, mispredict_due[t].seq
+               ),
+               cycle - 1
+               ));
+        end
+        continue;
+      end
+
+      if (trace) begin
+        $display("[%0d] TLM flush t%0d all %0d boundary %0d kind %0d pc %h, window %0d..%0d",
+                 cycle, t, flush.all, flush.boundary, redirect.kind, redirect.pc, head_seq[t],
+                 next_seq[t]);
+      end
+      flushes[t]++;
+      last_event[t] = cycle;
+      last_flush[t] = cycle;
+      walk_possible[t] = 1;
+      if (!redirect.valid) fail($sformatf("flush of thread %0d without a redirect", t));
+
+      // The boundary lies between the oldest live entry and the next sequence number
+      boundary_is_trap = flush.all && last_trap[t].valid && cycle - last_trap[t].cycle <= 4 &&
+                         flush.boundary == last_trap[t].seq;
+      distance = seq_distance(flush.boundary, head_seq[t]);
+      if (boundary_is_trap) begin
+        distance = 0;
+        boundary_head_flushes++;
+      end else if (distance > live_count[t]) begin
+        fail($sformatf(
+             "flush of thread %0d boundary %0d outside the window %0d..%0d",
+             t,
+             flush.boundary,
+             head_seq[t],
+             next_seq[t]
+             ));
+        distance = live_count[t];
+      end
+
+      if (!flush.all) begin
+        mispredict_flushes[t]++;
+        if (redirect.valid && redirect.kind != RedirectMispredict) begin
+          fail($sformatf("partial flush of thread %0d with redirect kind %0d", t, redirect.kind));
+        end
+        if (!mispredict_due[t].valid || mispredict_due[t].seq + 1'b1 != flush.boundary) begin
+          fail($sformatf(
+               "partial flush of thread %0d boundary %0d without a mispredict of seq %0d in the cycle before",
+               t,
+               flush.boundary,
+               flush.boundary - 1'b1
+               ));
+        end else if (redirect.valid && redirect.pc != mispredict_due[t].target) begin
+          fail($sformatf(
+               "mispredict redirect of thread %0d to %h, resolved target %h",
+               t,
+               redirect.pc,
+               mispredict_due[t].target
+               ));
+        end
+      end else begin
+        seq_t seq;
+        full_flushes[t]++;
+        if (redirect.valid && redirect.kind == RedirectMispredict)
+          fail("full flush with a mispredict redirect");
+
+        // Everything older than the boundary has completed, it was committed
+        seq = head_seq[t];
+        for (int n = 0; n < distance; n++) begin
+          if (has_port(t, seq) && !entries[t][seq].completed) begin
+            fail($sformatf(
+                 "full flush of thread %0d boundary %0d leaves uncompleted %s",
+                 t,
+                 flush.boundary,
+                 uop_name(
+                     t, seq
+                 )
+                 ));
+          end
+          seq++;
+        end
+        if (distance == 0 && !boundary_is_trap) boundary_head_flushes++;
+        else if (!boundary_is_trap) boundary_next_flushes++;
+
+        // Check the reason at the boundary
+        if (redirect.valid && redirect.kind == RedirectRefetch) begin
+          if (distance >= live_count[t] || !entries[t][flush.boundary].refetch) begin
+            fail($sformatf(
+                 "refetch flush of thread %0d at seq %0d without a refetch completion",
+                 t,
+                 flush.boundary
+                 ));
+          end else if (redirect.pc != entries[t][flush.boundary].uop.pc) begin
+            fail($sformatf(
+                 "refetch redirect to %h, micro-op pc %h",
+                 redirect.pc,
+                 entries[t][flush.boundary].uop.pc
+                 ));
+          end
+        end
+        if (redirect.valid && redirect.kind == RedirectTrap) begin
+          if (redirect.pc != trap_vector_i[t]) begin
+            fail($sformatf(
+                 "trap redirect of thread %0d to %h, trap vector %h",
+                 t,
+                 redirect.pc,
+                 trap_vector_i[t]
+                 ));
+          end
+          if (!boundary_is_trap && distance < live_count[t] && !irq_i[t] &&
+              !entries[t][flush.boundary].uop.exception && !entries[t][flush.boundary].exception &&
+              !(last_trap[t].valid && last_trap[t].seq + 1'b1 == flush.boundary)) begin
+            fail($sformatf(
+                 "trap flush of thread %0d at %s without an exception",
+                 t,
+                 uop_name(
+                     t, flush.boundary
+                 )
+                 ));
+          end
+        end
+        if (distance < live_count[t]) begin
+          last_flush_head[t].valid = 1;
+          last_flush_head[t].seq = flush.boundary;
+          last_flush_head[t].pc = entries[t][flush.boundary].uop.pc;
+          last_flush_head[t].insn = entries[t][flush.boundary].uop.insn;
+          last_flush_head[t].cycle = cycle;
+        end
+      end
+      kill_from(t, distance);
+
+      // The trapped micro-op has left the window, the next one takes its number
+      if (boundary_is_trap) begin
+        head_seq[t] = flush.boundary;
+        next_seq[t] = flush.boundary;
+        next_sq_idx[t] = entries[t][flush.boundary].sq_idx;
+        if (entries[t][flush.boundary].uop.uop_class == UopStore && !entries[t][flush.boundary].uop.exception) begin
+          sq_held[t]--;
+        end
+      end
+
+      // A mispredict reported in this cycle by an older branch is still due
+      if (!entries[t][mispredict_now[t].seq].live) mispredict_now[t].valid = 0;
+    end
+  endfunction
+
+  // The sources of a micro-op are readable when it is presented in the next cycle
+  function automatic bit sources_ready(int unsigned thread, seq_t seq);
+    entry_t entry;
+    entry = entries[thread][seq];
+    for (int k = 0; k < 2; k++) begin
+      longint source_ready;
+      if (entry.src_producer[k] == NoProducer || !entries[thread][entry.src_producer[k]].live)
+        continue;
+      source_ready = result_ready(thread, seq_t'(entry.src_producer[k]));
+      if (source_ready < 0 || source_ready > cycle + 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Kill the youngest entries of a thread from the given position on
+  function automatic void kill_from(int unsigned thread, int unsigned position);
+    seq_t seq;
+    seq = head_seq[thread] + seq_t'(position);
+    if (position < live_count[thread]) next_sq_idx[thread] = entries[thread][seq].sq_idx;
+    while (live_count[thread] > position) begin
+      entry_t entry;
+      entry = entries[thread][seq];
+      if (entry.dst_known) begin
+        int unsigned c;
+        c = class_index(entry.dst_class);
+        if (pregs[c][entry.dst].state == PregInFlight && pregs[c][entry.dst].thread == thread &&
+            pregs[c][entry.dst].tag == seq) begin
+          pregs[c][entry.dst].state = PregFree;
+          preg_flush_cycle[c][entry.dst] = cycle;
+          preg_flush_thread[c][entry.dst] = thread;
+        end
+      end
+
+      // Count selectable load, multiply and FP micro-ops that a flush kills before issue
+      if (entry.issues == 0 && entry.accept_cycle + 2 <= cycle &&
+          (entry.uop.uop_class inside {UopLoad, UopMul, UopFp}) && sources_ready(thread, seq)) begin
+        flush_ready_kills[thread]++;
+      end
+      if (entry.uop.uop_class == UopStore && !entry.uop.exception) sq_held[thread]--;
+      entries[thread][seq].live = 0;
+      entries[thread][seq].killed = 1;
+      entries[thread][seq].kill_cycle = cycle;
+      if (serial_wait[thread] && serial_seq[thread] == seq) serial_wait[thread] = 0;
+      killed[thread]++;
+      live_count[thread]--;
+      seq++;
+    end
+    next_seq[thread] = head_seq[thread] + seq_t'(position);
+    rebuild_producers(thread);
+  endfunction
+
+  // Check the issue ports after the flushes of the same cycle
+  function automatic void take_issues();
+    for (int p = 0; p < NumIssuePorts; p++) begin
+      issue_uop_t uop;
+      int unsigned t;
+      entry_t entry;
+      if (!issue_i[p].valid) continue;
+      uop = issue_i[p].uop;
+      t   = uop.thread;
+      if (!lookup(t, uop.seq, $sformatf("issue on port %0d", p))) continue;
+      entry = entries[t][uop.seq];
+      last_event[t] = cycle;
+      issued[t]++;
+
+      if (!has_port(t, uop.seq))
+        fail($sformatf("%s has no port but issues on %0d", uop_name(t, uop.seq), p));
+      if (entry.uop.serialize ? p != PortAluBr : !class_on_port(entry.uop.uop_class, p)) begin
+        fail($sformatf(
+             "%s of class %0d issues on port %0d", uop_name(t, uop.seq), entry.uop.uop_class, p));
+      end
+      if (uop.uop_class != entry.uop.uop_class || uop.insn != entry.uop.insn) begin
+        fail($sformatf(
+             "issue of %s shows class %0d insn %h, taken as class %0d insn %h",
+             uop_name(
+                 t, uop.seq
+             ),
+             uop.uop_class,
+             uop.insn,
+             entry.uop.uop_class,
+             entry.uop.insn
+             ));
+      end
+      if (p == PortAluBr) begin
+        if (uop.pc != entry.uop.pc || uop.pred_npc != entry.uop.pred_npc) begin
+          fail($sformatf(
+               "issue of %s shows pc %h pred_npc %h", uop_name(t, uop.seq), uop.pc, uop.pred_npc));
+        end
+      end else if (uop.pc != 0) begin
+        fail($sformatf("issue of %s on port %0d shows a non-zero pc", uop_name(t, uop.seq), p));
+      end
+      if ((p == PortLoad || p == PortStore) && uop.sq_idx != entry.sq_idx) begin
+        fail($sformatf(
+             "issue of %s store index %0d, expected %0d",
+             uop_name(
+                 t, uop.seq
+             ),
+             uop.sq_idx,
+             entry.sq_idx
+             ));
+      end
+      if (uop.uop_class == UopDiv && !div_idle_i[t]) begin
+        fail($sformatf(
+             "divide %s presented while the divider of thread %0d is busy", uop_name(t, uop.seq), t
+             ));
+      end
+      if (p == PortStore && entry.issues != 0)
+        fail($sformatf("store %s presented twice", uop_name(t, uop.seq)));
+      if (entry.issues != 0 && uop.rob_idx != entry.rob_idx) begin
+        fail($sformatf(
+             "reissue of %s with rob_idx %0d, first %0d",
+             uop_name(
+                 t, uop.seq
+             ),
+             uop.rob_idx,
+             entry.rob_idx
+             ));
+      end
+
+      // Sources name the newest older writer, or the committed map
+      for (int k = 0; k < 2; k++) begin
+        reg_class_e rclass;
+        preg_t tag;
+        preg_t expected;
+        int unsigned producer;
+        rclass = (k == 0) ? uop.src1_class : uop.src2_class;
+        tag = (k == 0) ? uop.src1 : uop.src2;
+        if (rclass != entry.src_class[k]) begin
+          fail($sformatf(
+               "issue of %s source %0d class %0d, expected %0d",
+               uop_name(
+                   t, uop.seq
+               ),
+               k + 1,
+               rclass,
+               entry.src_class[k]
+               ));
+          continue;
+        end
+        if (rclass == RegNone) continue;
+        producer = entry.src_producer[k];
+        if (rclass == RegInt && entry.src_arch[k] == 0) begin
+          expected = '0;
+        end else if (producer != NoProducer && entries[t][producer].live) begin
+          if (!entries[t][producer].dst_known) begin
+            if (has_port(t, seq_t'(producer))) begin
+              fail($sformatf(
+                   "issue of %s source %0d before its producer seq %0d was presented",
+                   uop_name(
+                       t, uop.seq
+                   ),
+                   k + 1,
+                   producer
+                   ));
+            end
+            continue;
+          end
+          expected = entries[t][producer].dst;
+        end else begin
+          expected = committed_map[t][class_index(rclass)][entry.src_arch[k]];
+        end
+        if (tag != expected) begin
+          fail($sformatf(
+               "issue of %s source %0d (r%0d) reads %0d, expected %0d (producer %s)",
+               uop_name(
+                   t, uop.seq
+               ),
+               k + 1,
+               entry.src_arch[k],
+               tag,
+               expected,
+               producer == NoProducer ? "committed map" : $sformatf(
+                   "seq %0d", producer
+               )
+               ));
+        end
+      end
+
+      // Take the destination on the first presentation, keep it on replays
+      if (uop.dst_class != entry.dst_class) begin
+        fail($sformatf(
+             "issue of %s destination class %0d, expected %0d",
+             uop_name(
+                 t, uop.seq
+             ),
+             uop.dst_class,
+             entry.dst_class
+             ));
+      end else if (entry.dst_class != RegNone) begin
+        if (!entry.dst_known) claim_dst(t, uop.seq, uop.dst);
+        else if (uop.dst != entry.dst) begin
+          fail($sformatf(
+               "reissue of %s with destination %0d, first %0d",
+               uop_name(
+                   t, uop.seq
+               ),
+               uop.dst,
+               entry.dst
+               ));
+        end
+      end
+
+      if (entry.issues == 0) begin
+        if (cycle < entry.accept_cycle + 3) begin
+          fail($sformatf(
+               "%s presented %0d cycles after R1, the earliest is R2+2",
+               uop_name(
+                   t, uop.seq
+               ),
+               cycle - entry.accept_cycle
+               ));
+        end
+        measure_progress(t, uop.seq);
+        entries[t][uop.seq].first_issue = cycle;
+        entries[t][uop.seq].rob_idx = uop.rob_idx;
+      end else begin
+        replayed[t]++;
+      end
+      entries[t][uop.seq].issues++;
+      entries[t][uop.seq].last_issue = cycle;
+      entries[t][uop.seq].last_port  = p;
+      if (p == PortLoad) begin
+        load_expect[0].valid = 1;
+        load_expect[0].thread = thread_t'(t);
+        load_expect[0].seq = uop.seq;
+      end
+    end
+  endfunction
+
+  // Wait of a micro-op that issued as the oldest unissued of its thread
+  function automatic void measure_progress(int unsigned thread, seq_t seq);
+    longint ready;
+    longint oldest_since;
+    entry_t entry;
+    entry = entries[thread][seq];
+    ready = entry.accept_cycle + 3;
+    for (int k = 0; k < 2; k++) begin
+      longint source_ready;
+      if (entry.src_producer[k] == NoProducer || !entries[thread][entry.src_producer[k]].live)
+        continue;
+      source_ready = result_ready(thread, seq_t'(entry.src_producer[k]));
+      if (source_ready < 0) return;
+      if (source_ready > ready) ready = source_ready;
+    end
+    if (entry.uop.uop_class == UopDiv && last_div_busy[thread] + 1 > ready)
+      ready = last_div_busy[thread] + 1;
+
+    // Older micro-ops that still wait make this one not the oldest
+    advance_unissued(thread);
+    if (unissued_seq[thread] != seq) return;
+    oldest_since = (unissued_since[thread] > ready) ? unissued_since[thread] : ready;
+    if (entry.uop.serialize) return;
+    progress_samples++;
+    if (cycle < oldest_since) return;
+    if (cycle - oldest_since > max_wait) max_wait = int'(cycle - oldest_since);
+    if (cycle - oldest_since > thread_max_wait[thread])
+      thread_max_wait[thread] = int'(cycle - oldest_since);
+    if (cycle - oldest_since > ProgressBound) begin
+      fail($sformatf(
+           "oldest ready %s waited %0d cycles (bound %0d)",
+           uop_name(
+               thread, seq
+           ),
+           cycle - oldest_since,
+           ProgressBound
+           ));
+    end
+  endfunction
+
+  function automatic entry_t empty_entry();
+    entry_t entry;
+    entry.live = 0;
+    entry.killed = 0;
+    entry.uop = '0;
+    entry.accept_cycle = 0;
+    entry.kill_cycle = 0;
+    entry.sq_idx = '0;
+    entry.dst_class = RegNone;
+    entry.src_class[0] = RegNone;
+    entry.src_class[1] = RegNone;
+    entry.src_arch[0] = '0;
+    entry.src_arch[1] = '0;
+    entry.src_producer[0] = NoProducer;
+    entry.src_producer[1] = NoProducer;
+    entry.issues = 0;
+    entry.completions = 0;
+    entry.first_issue = 0;
+    entry.last_issue = 0;
+    entry.last_port = 0;
+    entry.rob_idx = '0;
+    entry.dst_known = 0;
+    entry.dst = '0;
+    entry.completed = 0;
+    entry.cpl_cycle = 0;
+    entry.cpl_port = 0;
+    entry.exception = 0;
+    entry.cause = '0;
+    entry.refetch = 0;
+    entry.mispredict = 0;
+    entry.target = '0;
+    entry.data_ready = 0;
+    entry.status_seen = 0;
+    entry.last_status = LoadHit;
+    return entry;
+  endfunction
+
+  // Move past the micro-ops that were presented or need no port
+  function automatic void advance_unissued(int unsigned thread);
+    if (seq_distance(unissued_seq[thread], head_seq[thread]) > live_count[thread]) begin
+      unissued_seq[thread] = head_seq[thread];
+    end
+    while (unissued_seq[thread] != next_seq[thread]) begin
+      seq_t seq;
+      seq = unissued_seq[thread];
+      if (has_port(thread, seq)) begin
+        if (entries[thread][seq].issues == 0) break;
+        if (entries[thread][seq].first_issue + 1 > unissued_since[thread]) begin
+          unissued_since[thread] = entries[thread][seq].first_issue + 1;
+        end
+      end
+      unissued_seq[thread] = seq + 1'b1;
+    end
+  endfunction
+
+  // Take the accepted prefix of each group
+  function automatic void take_accepts();
+    int unsigned accepting;
+    accepting = 0;
+    if (cycles_since_reset == 1 && fe_valid_i != '0) first_cycle_offers++;
+    for (int t = 0; t < NumThreads; t++) begin
+      int unsigned count;
+      int unsigned branches;
+      count = fe_accept_i[t];
+      if (count == 0) continue;
+      accepting++;
+      last_event[t] = cycle;
+      walk_possible[t] = 0;
+      if (!fe_valid_i[t]) fail($sformatf("thread %0d accepts %0d without a group", t, count));
+      if (count > fe_count_i[t] || count > Width)
+        fail($sformatf("thread %0d accepts %0d of %0d", t, count, fe_count_i[t]));
+      if (cycles_since_reset == 1)
+        fail($sformatf("thread %0d accepts in the first cycle after reset", t));
+      if (flush_i[t].valid) fail($sformatf("thread %0d accepts in its flush cycle", t));
+      if (count > Width) count = Width;
+      if (!fe_valid_i[t]) continue;
+
+      branches = 0;
+      for (int i = 0; i < count; i++) begin
+        fe_uop_t uop;
+        seq_t seq;
+        uop = fe_group_i[t][i];
+        seq = next_seq[t];
+        if (uop.branch) branches++;
+        // A front-end exception ignores its serialize flag
+        if (uop.serialize && !uop.exception) begin
+          if (count != 1)
+            fail($sformatf("serializing pc %h taken in a group of %0d", uop.pc, count));
+          check_serialize_alone(t, uop.pc);
+        end
+        if (live_count[t] >= SeqHalf) begin
+          fail($sformatf("thread %0d has more than %0d micro-ops in flight", t, SeqHalf));
+        end
+        if (live_count[t] != 0 && entries[t][seq-1'b1].uop.serialize &&
+            !entries[t][seq-1'b1].uop.exception && !serial_wait[t]) begin
+          serial_wait[t] = 1;
+          serial_seq[t] = seq - 1'b1;
+          serial_accept[t] = cycle;
+        end
+
+        if (trace)
+          $display("[%0d] TLM take t%0d seq %0d pc %h insn %h", cycle, t, seq, uop.pc, uop.insn);
+        entries[t][seq] = empty_entry();
+        entries[t][seq].live = 1;
+        entries[t][seq].uop = uop;
+        entries[t][seq].accept_cycle = cycle;
+        entries[t][seq].sq_idx = next_sq_idx[t];
+        entries[t][seq].dst_class = renamed_dst(uop);
+        entries[t][seq].src_class[0] = uop.src1_class;
+        entries[t][seq].src_class[1] = uop.src2_class;
+        entries[t][seq].src_arch[0] = uop.src1;
+        entries[t][seq].src_arch[1] = uop.src2;
+        entries[t][seq].src_producer[0] =
+            (uop.src1_class == RegNone) ? NoProducer : producer_map[t][class_index(uop.src1_class)][
+            uop.src1];
+        entries[t][seq].src_producer[1] =
+            (uop.src2_class == RegNone) ? NoProducer : producer_map[t][class_index(uop.src2_class)][
+            uop.src2];
+        if (uop.src1_class == RegInt && uop.src1 == 0) entries[t][seq].src_producer[0] = NoProducer;
+        if (uop.src2_class == RegInt && uop.src2 == 0) entries[t][seq].src_producer[1] = NoProducer;
+        if (entries[t][seq].dst_class != RegNone) begin
+          producer_map[t][class_index(uop.dst_class)][uop.dst] = seq;
+        end
+
+        // Count stores taken and not released
+        if (uop.uop_class == UopStore && !uop.exception) begin
+          next_sq_idx[t]++;
+          sq_held[t]++;
+          if (sq_held[t] > SqEntries) begin
+            fail($sformatf(
+                 "thread %0d holds %0d stores, store queue has %0d", t, sq_held[t], SqEntries));
+          end
+        end
+        next_seq[t] = seq + 1'b1;
+        live_count[t]++;
+        accepted[t]++;
+      end
+      if (branches > 1) fail($sformatf("thread %0d takes %0d branches in one group", t, branches));
+    end
+    if (accepting > 1) fail($sformatf("%0d threads accept in one cycle", accepting));
+  endfunction
+
+  // A serializing micro-op finds its thread empty apart from committed work
+  function automatic void check_serialize_alone(int unsigned thread, xlen_t pc);
+    seq_t seq;
+    seq = head_seq[thread];
+    for (int n = 0; n < live_count[thread]; n++) begin
+      if (has_port(thread, seq) && !entries[thread][seq].completed) begin
+        fail($sformatf("serializing pc %h taken while %s is in flight", pc, uop_name(thread, seq)));
+        return;
+      end
+      seq++;
+    end
+  endfunction
+
+  // Store queue releases
+  function automatic void take_releases();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!sq_release_i[t]) continue;
+      sq_held[t]--;
+      if (sq_held[t] < 0) begin
+        fail($sformatf("store release of thread %0d with no store held", t));
+        sq_held[t] = 0;
+      end
+    end
+  endfunction
+
+  // Check pool bounds every cycle and exact counts of quiet threads
+  function automatic void check_status();
+    int unsigned rob_total;
+    int unsigned iq0_total;
+    int unsigned iq1_total;
+    int unsigned mq_total;
+    int unsigned fq_total;
+    int unsigned int_total;
+    int unsigned fp_total;
+    rob_total = 0;
+    iq0_total = 0;
+    iq1_total = 0;
+    mq_total  = 0;
+    fq_total  = 0;
+    int_total = 0;
+    fp_total  = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      thread_status_t status;
+      int unsigned int_live;
+      int unsigned fp_live;
+      seq_t seq;
+      status = status_i[t];
+      rob_total += status.rob_count;
+      iq0_total += status.iq0_count;
+      iq1_total += status.iq1_count;
+      mq_total += status.mq_count;
+      fq_total += status.fq_count;
+      int_total += status.int_regs;
+      fp_total += status.fp_regs;
+
+      if (walk_possible[t] && cycle - last_flush[t] > WalkWindow) walk_possible[t] = 0;
+      drained_o[t] = (live_count[t] == 0) && (cycle - last_event[t] >= QuietCycles) && !walk_possible[t];
+      if (cycle - last_event[t] < QuietCycles || walk_possible[t]) continue;
+
+      // Compare the counts of a quiet thread
+      int_live = 0;
+      fp_live = 0;
+      seq = head_seq[t];
+      for (int n = 0; n < live_count[t]; n++) begin
+        if (entries[t][seq].dst_class == RegInt) int_live++;
+        if (entries[t][seq].dst_class == RegFp) fp_live++;
+        seq++;
+      end
+      stable_checks++;
+      if (status.rob_count != live_count[t] || status.int_regs != int_live || status.fp_regs != fp_live) begin
+        fail($sformatf(
+             "thread %0d quiet with rob %0d int %0d fp %0d, model has %0d, %0d, %0d",
+             t,
+             status.rob_count,
+             status.int_regs,
+             status.fp_regs,
+             live_count[t],
+             int_live,
+             fp_live
+             ));
+        last_event[t] = cycle;
+      end
+      if (status.retired != 32'(retired_insns[t]) || status.issued != 32'(issued[t]) ||
+          status.replayed != 32'(replayed[t])) begin
+        fail($sformatf(
+             "thread %0d quiet with retired %0d issued %0d replayed %0d, model has %0d, %0d, %0d",
+             t,
+             status.retired,
+             status.issued,
+             status.replayed,
+             retired_insns[t],
+             issued[t],
+             replayed[t]
+             ));
+        last_event[t] = cycle;
+      end
+      if (live_count[t] == 0) begin
+        drain_checks++;
+        if (status.iq0_count != 0 || status.iq1_count != 0 || status.mq_count != 0 || status.fq_count != 0) begin
+          fail($sformatf(
+               "thread %0d drained with queue entries %0d %0d %0d %0d",
+               t,
+               status.iq0_count,
+               status.iq1_count,
+               status.mq_count,
+               status.fq_count
+               ));
+          last_event[t] = cycle;
+        end
+        if (sq_held[t] != 0 && cycle - last_event[t] > 200) begin
+          fail($sformatf("thread %0d drained with %0d stores never released", t, sq_held[t]));
+          last_event[t] = cycle;
+        end
+      end
+    end
+    if (rob_total > RobEntries || iq0_total > Iq0Entries || iq1_total > Iq1Entries ||
+        mq_total > MqEntries || fq_total > FqEntries || int_total > IntSpare || fp_total > FpSpare) begin
+      fail($sformatf(
+           "status counts beyond the pools: rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d",
+           rob_total,
+           iq0_total,
+           iq1_total,
+           mq_total,
+           fq_total,
+           int_total,
+           fp_total
+           ));
+    end
+    if (int_total > max_int_inflight) max_int_inflight = int_total;
+    if (fp_total > max_fp_inflight) max_fp_inflight = fp_total;
+    if (rob_total > max_rob_total) max_rob_total = rob_total;
+  endfunction
+
+  // Count cycles in which two threads flush while a third takes a group near the register limit
+  function automatic void count_double_flushes();
+    int unsigned flushing;
+    int unsigned int_total;
+    bit other_accepts;
+    flushing = 0;
+    other_accepts = 0;
+    int_total = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_i[t].valid) flushing++;
+      int_total += status_i[t].int_regs;
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!flush_i[t].valid && fe_accept_i[t] != 0) other_accepts = 1;
+    end
+    if (flushing >= 2) double_flushes++;
+    if (flushing >= 2 && other_accepts && int_total + Width >= IntSpare) double_flush_accepts++;
+  endfunction
+
+  // Valid outputs stay low in reset
+  function automatic void check_reset_outputs();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (fe_accept_i[t] != 0 || redirect_i[t].valid || flush_i[t].valid) begin
+        fail($sformatf("thread %0d front-end or flush output valid in reset", t));
+      end
+    end
+    for (int p = 0; p < NumIssuePorts; p++)
+    if (issue_i[p].valid) fail($sformatf("issue port %0d valid in reset", p));
+    for (int i = 0; i < NumRetireSlots; i++) begin
+      if (retire_i[i].valid || rf_read_i[i].valid)
+        fail($sformatf("retire slot %0d valid in reset", i));
+    end
+  endfunction
+
+  // Step the model once per cycle
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    if (!$value$plusargs("tlm_max_printed=%d", max_printed)) max_printed = 20;
+    trace = $test$plusargs("tlm_trace");
+    cycles_since_reset = 0;
+    resets_seen = 0;
+    first_cycle_offers = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      killed[t] = 0;
+      flushes[t] = 0;
+      mispredict_flushes[t] = 0;
+      full_flushes[t] = 0;
+      trap_slots[t] = 0;
+    end
+    drained_o = '0;
+    flush_reuses = 0;
+    double_flush_accepts = 0;
+    double_flushes = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      thread_max_wait[t] = 0;
+      flush_ready_kills[t] = 0;
+    end
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < 256; r++) begin
+        preg_flush_cycle[c][r] = 0;
+        preg_flush_thread[c][r] = 0;
+      end
+    end
+    reset_model();
+  end
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (!rst_ni) begin
+      if (cycles_since_reset != 0) resets_seen++;
+      cycles_since_reset = 0;
+      check_reset_outputs();
+      reset_model();
+      drained_o = '0;
+    end else begin
+      cycles_since_reset++;
+      for (int t = 0; t < NumThreads; t++) begin
+        if (!div_idle_i[t]) last_div_busy[t] = cycle;
+        if (irq_i[t]) irq_seen[t] = 1;
+      end
+      take_completions();
+      take_load_status();
+      take_retire();
+      count_double_flushes();
+      take_flushes();
+      take_issues();
+      take_accepts();
+      take_releases();
+      check_status();
+      rf_read_prev = rf_read_i;
+      rf_data_prev = rf_read_data_i;
+      for (int t = 0; t < NumThreads; t++) begin
+        mispredict_due[t] = mispredict_now[t];
+        mispredict_now[t].valid = 0;
+      end
+    end
+  end
+
+  // Summary for the end-of-test line
+  function automatic void report();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (accepted[t] == 0 && retired[t] == 0) continue;
+      $display(
+          "TLM thread %0d: accepted %0d retired %0d (traps %0d) killed %0d issued %0d replayed %0d in flight %0d",
+          t, accepted[t], retired[t], trap_slots[t], killed[t], issued[t], replayed[t],
+          live_count[t]);
+      $display("TLM thread %0d: flushes %0d (mispredict %0d, full %0d)", t, flushes[t],
+               mispredict_flushes[t], full_flushes[t]);
+      if (live_count[t] != 0) begin
+        entry_t head;
+        head = entries[t][head_seq[t]];
+        $display(
+            "TLM thread %0d: oldest %s class %0d, issued %0d times (last in %0d), completed %0d (in %0d on port %0d)",
+            t, uop_name(t, head_seq[t]), head.uop.uop_class, head.issues, head.last_issue,
+            head.completed, head.cpl_cycle, head.cpl_port);
+        if (head.status_seen)
+          $display("TLM thread %0d: oldest load status %0d", t, head.last_status);
+      end
+    end
+    $display("TLM progress: %0d oldest-ready issues measured, longest wait %0d cycles (bound %0d)",
+             progress_samples, max_wait, ProgressBound);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (accepted[t] == 0) continue;
+      $display("TLM progress thread %0d: longest wait %0d cycles", t, thread_max_wait[t]);
+    end
+    $display(
+        "TLM flush cover: ready load, multiply or FP micro-ops killed before issue %0d %0d %0d %0d, flushed registers reused by another thread within 16 cycles %0d, cycles with two flushes %0d, of them with a third thread taking a group within %0d integer registers of the pool %0d",
+        flush_ready_kills[0], flush_ready_kills[NumThreads > 1 ? 1 : 0],
+        flush_ready_kills[NumThreads > 2 ? 2 : 0], flush_ready_kills[NumThreads > 3 ? 3 : 0],
+        flush_reuses, double_flushes, Width, double_flush_accepts);
+    $display("TLM occupancy: peak rob %0d, peak int registers in flight %0d of %0d, fp %0d of %0d",
+             max_rob_total, max_int_inflight, IntSpare, max_fp_inflight, FpSpare);
+    $display(
+        "TLM checks: %0d quiet-status checks, %0d drain checks, %0d mid-traffic resets, %0d groups offered in the first cycle after reset",
+        stable_checks, drain_checks, resets_seen, first_cycle_offers);
+    $display("TLM full flushes: %0d at the oldest micro-op, %0d behind commits not yet retired",
+             boundary_head_flushes, boundary_next_flushes);
+    $display("TLM errors: %0d", errors);
+  endfunction
+
+endmodule

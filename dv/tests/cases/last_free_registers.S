@@ -1,0 +1,45 @@
+// Many register writes behind a long divide chain
+
+#include "ysmt_test.h"
+
+  TEST_BEGIN
+
+  li s0, 0x7fffffffffff
+  li s1, 3
+  li s3, 2
+
+1:
+  // Divide chain at the head
+  div t0, s0, s1
+  div t0, t0, s1
+  div t0, t0, s1
+  div t0, t0, s1
+
+  // Independent integer writes, each taking a new register
+  .irp reg, a0, a1, a2, a3, a4, a5, a6, a7, t1, t2, t3, t4, t5, t6, s2, s4, s5, s6, s7, s8
+  addi \reg, zero, 1
+  addi \reg, \reg, 2
+  xori \reg, \reg, 3
+  slli \reg, \reg, 1
+  addi \reg, \reg, -4
+  addi \reg, \reg, 5
+  .endr
+
+  // Independent FP writes
+  .irp reg, f0, f1, f2, f3, f4, f5, f6, f7, f8, f9, f10, f11, f12, f13, f14, f15, f16, f17, f18, f19, f20, f21, f22, f23, f24
+  fmv.d.x \reg, s1
+  fsgnjn.d \reg, \reg, \reg
+  fsgnjx.d \reg, \reg, \reg
+  fsgnj.d \reg, \reg, \reg
+  .endr
+
+  // Consume the divide
+  add a0, a0, t0
+  fmv.d.x f0, t0
+  fmv.x.d a1, f0
+  addi s3, s3, -1
+  bnez s3, 1b
+
+  TEST_PASS
+
+  TEST_HOST_WORDS
