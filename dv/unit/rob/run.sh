@@ -13,7 +13,7 @@ verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $DEFIN
   dv/unit/rob/tb_rob.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
 status=0
 for run in steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67 \
-  static:79; do
+  static:79 headrace:83 headrace:89; do
   test=${run%%:*}
   seed=${run##*:}
   mode=

@@ -199,6 +199,7 @@ module tb_rob;
   xlen_t start_pc[NumThreads];
   logic parked[NumThreads];
   int flush_cycle[NumThreads];
+  int mispredict_flush_cycle[NumThreads];
   logic mp_sent;
   entry_t mp_entry;
   thread_t mp_thread;
@@ -295,6 +296,14 @@ module tb_rob;
         mix.kill_per_mille = 4;
         mix.park_per_mille = 4;
         mix.serialize_pct  = 5;
+      end
+      "headrace": begin
+        mix.branch_pct = 35;
+        mix.mispredict_pct = 50;
+        mix.exception_pct = 8;
+        mix.refetch_pct = 6;
+        mix.irq_per_mille = 10;
+        mix.max_latency = 3;
       end
       "pressure": begin
         mix.group_pct = 95;
@@ -682,6 +691,7 @@ module tb_rob;
         end
         if (!mp_entry.has_cp) note_walk(thread_t'(thread));
         kill_entries(thread_t'(thread), flush[thread].boundary, !mp_entry.has_cp);
+        mispredict_flush_cycle[thread] = cycle;
         mp_sent = 1'b0;
       end else begin
         int index;
@@ -716,6 +726,9 @@ module tb_rob;
               $sformatf("full flush of thread %0d at unknown boundary", thread));
           check(sq_rewind[thread].sq_idx == sq_next[thread], "empty flush store rewind");
         end
+        // A head event decided in the completion cycle of a mispredict wins over it
+        check(mispredict_flush_cycle[thread] != cycle - 2,
+              $sformatf("thread %0d took a mispredict decided with a head event", thread));
         killed_completed = 0;
         if (redirect[thread].kind == RedirectStop) begin
           kill_wait[thread] = 1'b0;
@@ -1091,6 +1104,7 @@ module tb_rob;
       start_wait[thread] = 1'b0;
       parked[thread] = 1'b0;
       flush_cycle[thread] = -1;
+      mispredict_flush_cycle[thread] = -10;
       cp_count[thread] = 0;
       trap_vector[thread] = 64'h8000_0000 + 64'h100 * thread;
     end

@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan of the engine was reviewed before design work by reviewers who had no
+part in it and who worked concrete cases through it (cases 1 to 12). A second
+review of the plan followed, from the requirements and the plan alone (cases
+13 to 18), and the RTL of the rename and commit clusters was then reviewed in
+the same way (case 19). Every case below held, and the design carries the fix. The last column names the test or
+run that covers the case, or says why it is not covered yet. The tests are
+listed in the verification chapter and run by ``make test``.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A mispredicted branch at the head completes while wrong-path entries
+       behind it are complete. Commit retires them in the cycle the mispredict
+       is taken, or while the thread waits for the walker, and frees registers
+       that the restored map still uses. A kill races commit the same way.
+     - High
+     - A mispredicted branch ends its commit group. Every flush sets a commit
+       limit for its thread, at the boundary (the head for a full flush), until
+       recovery is complete.
+     - ``head_mispredict_cp``, ``head_mispredict_nocp``, unit test
+       ``rob`` (commit limit). Not yet covered with the walker busy for another
+       thread, because the top-level tests run one thread.
+   * - 2
+     - A group of the thread in R1 and R2 when a mispredict is taken had
+       written the map at the end of R1 and dispatched after the flush, so
+       wrong-path micro-ops issued into freed registers and a checkpoint
+       leaked per mispredict.
+     - High
+     - Map, allocation masks, checkpoint, reorder buffer and queues are all
+       written at the end of R2, with an R2 to R1 map bypass. A flush squashes
+       its thread's groups in R1 and R2 and frees their registers directly.
+     - ``back_to_back_mispredict_cp``, ``back_to_back_mispredict_nocp`` (free
+       register count back to its reset value after drain)
+   * - 3
+     - A checkpoint taken in R2 became active a cycle after the next group had
+       OR-ed its allocations into the active masks, so those registers leaked
+       on a mispredict until rename deadlocked.
+     - High
+     - Masks are updated at dispatch, after the new checkpoint is active. The
+       allocations of the branch's own later slots go into the new mask.
+     - ``back_to_back_mispredict_cp``, ``mispredict_long_run``
+   * - 4
+     - A wrong-path load, multiply or FP micro-op selected in the flush cycle
+       kept its delayed wakeup. Its register was reallocated to another thread,
+       and the stale wakeup marked that thread's register ready too early.
+     - High
+     - Delayed wakeups carry thread and sequence and are killed by flushes.
+       Issue registers gate killed micro-ops.
+     - Assertions ``NoKilledIssue`` and the wakeup kill checks in the schedule
+       cluster. Not yet covered by a directed test, because it needs two
+       threads running at the top level.
+   * - 5
+     - A free-list bank's registered candidate was still the granted register
+       in the next cycle, so two threads received the same register. Admission
+       counted free registers that a bank could not give in one cycle.
+     - High
+     - Replaced by the candidate buffer of case 18, which is refilled from the
+       registered vector only. Admission counts the buffer.
+     - Unit test ``free_list``, assertion that no register is allocated while not
+       free, ``last_free_registers``
+   * - 6
+     - A replay-throttled thread's load needed the LD wakeup bus at S+5 in the
+       cycle another thread's load used it at S+3, so a wakeup was lost.
+     - High
+     - Throttled loads still use the S+3 bus with a poison bit. Select masks
+       entries of a throttled thread that carry a live poison bit.
+     - Not yet covered: the replay unit is not built
+   * - 7
+     - A load flagged for refetch was reported as a trap on the retire port, so
+       the retire stream disagreed with the ISA reference.
+     - High
+     - A refetch puts nothing on the retire port.
+     - ``load_store`` and the random programs (the LSU model flags refetch
+       when an older store changes a load's value), compared with Spike
+   * - 8
+     - Commit took the thread with the longest completed prefix, so a thread
+       with one committable entry waited while others streamed, and its wait
+       revealed their occupancy in static mode.
+     - High
+     - A committable head passed over for three cycles wins. Static mode uses
+       round-robin for commit and the walker.
+     - Unit test ``rob`` (passed-over bound). Not yet covered at the top level,
+       because it needs several threads
+   * - 9
+     - With one divider, four threads with a ready divide waited up to three
+       divide latencies, past the progress bound.
+     - High
+     - The MDU holds one divide per thread and reports divider-idle per thread.
+     - ``div_behind_mul`` on one thread. The four-thread progress test is not
+       built yet
+   * - 10
+     - Admission computed unmet minimums and their sums in R1, about 3.7 ns,
+       and port binding added a serial choice over four slots.
+     - High
+     - Allowances are registered a cycle ahead. ALU port order is precomputed.
+     - Not yet covered: synthesis at 320 MHz and the share tests are not built
+   * - 11
+     - The miss throttle opened for about five cycles after each refill of a
+       dependent-miss chain, and the missing thread grew to fill the memory
+       queue.
+     - Medium
+     - The throttle is held for 16 cycles after a missed head load completes.
+     - Not yet covered: throttling is not built
+   * - 12
+     - With one select cycle of shadow, a random mix with 20% misses replays
+       about 7 to 12% of issues, near the 10% target.
+     - Medium
+     - Reset values of the replay throttle threshold and decay hold a thread's
+       replays under one in twelve of its issues.
+     - Not yet covered: the replay unit is not built
+   * - 13
+     - A full flush taken right after a store commits ("everything of T") made
+       the LSU drop the store, which it learns of only from the retire port two
+       cycles later.
+     - High
+     - Every flush carries a boundary, the head for a full flush. The LSU keeps
+       every store older than the boundary.
+     - ``store_then_full_flush``
+   * - 14
+     - Divides and load refills shared the MDU and LD completion ports with
+       fixed-latency results, which can keep the port busy every cycle, so a
+       thread's divide could wait forever.
+     - High
+     - Divides and refills complete on their own ports (DIV and REFILL).
+     - ``div_behind_mul``
+   * - 15
+     - The LSU could not refuse a store, so a finite store queue overflowed
+       while the oldest retired store missed.
+     - High
+     - Store-queue credits. Admission gives each store its queue index in
+       program order, and a flush rewinds the index.
+     - ``store_stream_credits`` (the LSU model has 16 entries per thread and
+       fails on overflow)
+   * - 16
+     - A thread that could admit nothing was still chosen for rename, because
+       it had the fewest micro-ops in flight, and starved the others.
+     - High
+     - A thread is eligible only when its next micro-op fits its allowances.
+     - Not yet covered: needs several threads and the shares
+   * - 17
+     - A fixed one-group reserve in the allowances made small shares unusable
+       and hung a thread whose cap was four.
+     - High
+     - Allowances subtract the exact counts of the groups in R1 and R2.
+     - ``last_free_registers`` for the global pools. Shares are not built yet
+   * - 18
+     - Free-list banks gave one register per cycle each, so a thread's rename
+       rate revealed where other tenants' registers lay.
+     - High
+     - A candidate buffer of up to eight registers, refilled from the whole
+       vector, gives four registers per cycle wherever they lie.
+     - Unit test ``free_list`` (bandwidth independent of placement)
+   * - 19
+     - Review of the RTL: a mispredict or a correct resolution whose ALU/BR
+       completion arrived in the cycle a head event of the same thread was
+       decided was still taken, so a flush, redirect and checkpoint release of
+       a killed branch appeared before the trap.
+     - Medium
+     - A head event decided in the completion cycle counts as a full flush
+       already taken.
+     - Unit test ``rob`` with the ``headrace`` traffic mix
+
