@@ -27,9 +27,9 @@ listed in the verification chapter and run by ``make test``.
      - A mispredicted branch ends its commit group. Every flush sets a commit
        limit for its thread, at the boundary (the head for a full flush), until
        recovery is complete.
-     - ``head_mispredict_cp``, ``head_mispredict_nocp``, unit test
-       ``rob`` (commit limit). Not yet covered with the walker busy for another
-       thread, because the top-level tests run one thread.
+     - ``head_mispredict_cp``, ``head_mispredict_nocp``,
+       ``mt4_walker_shared`` (walker busy for another thread), unit test
+       ``rob`` (commit limit, kills with completed entries)
    * - 2
      - A group of the thread in R1 and R2 when a mispredict is taken had
        written the map at the end of R1 and dispatched after the flush, so
@@ -56,9 +56,12 @@ listed in the verification chapter and run by ``make test``.
      - High
      - Delayed wakeups carry thread and sequence and are killed by flushes.
        Issue registers gate killed micro-ops.
-     - Assertions ``NoKilledIssue`` and the wakeup kill checks in the schedule
-       cluster. Not yet covered by a directed test, because it needs two
-       threads running at the top level.
+     - Cluster test of the schedule unit test (a flush at every stage of each
+       delayed wakeup keeps it off its bus), assertion ``NoKilledIssue``, and
+       ``mt_flush_select_s11`` to ``s13``, in which flushes kill ready loads,
+       multiplies and FP micro-ops before issue and another thread receives
+       the freed registers within 16 cycles. The exact cycle of the case
+       cannot be forced from the ports
    * - 5
      - A free-list bank's registered candidate was still the granted register
        in the next cycle, so two threads received the same register. Admission
@@ -80,8 +83,9 @@ listed in the verification chapter and run by ``make test``.
        the retire stream disagreed with the ISA reference.
      - High
      - A refetch puts nothing on the retire port.
-     - ``load_store`` and the random programs (the LSU model flags refetch
-       when an older store changes a load's value), compared with Spike
+     - ``load_store``, whose four full flushes in seed 1 are all refetches
+       (the LSU model flags one when an older store changes a load's value),
+       compared with Spike
    * - 8
      - Commit took the thread with the longest completed prefix, so a thread
        with one committable entry waited while others streamed, and its wait
@@ -89,15 +93,15 @@ listed in the verification chapter and run by ``make test``.
      - High
      - A committable head passed over for three cycles wins. Static mode uses
        round-robin for commit and the walker.
-     - Unit test ``rob`` (passed-over bound). Not yet covered at the top level,
-       because it needs several threads
+     - Unit test ``rob`` (passed-over bound). Static mode is not built, so its
+       half of the case is not covered
    * - 9
      - With one divider, four threads with a ready divide waited up to three
        divide latencies, past the progress bound.
      - High
      - The MDU holds one divide per thread and reports divider-idle per thread.
-     - ``div_behind_mul`` on one thread. The four-thread progress test is not
-       built yet
+     - ``div_behind_mul``, ``mt4_div_progress``. ``mt4_muldiv`` fails the
+       progress bound for a consumer of a divide (known issue)
    * - 10
      - Admission computed unmet minimums and their sums in R1, about 3.7 ns,
        and port binding added a serial choice over four slots.
@@ -125,7 +129,10 @@ listed in the verification chapter and run by ``make test``.
      - High
      - Every flush carries a boundary, the head for a full flush. The LSU keeps
        every store older than the boundary.
-     - ``store_then_full_flush``
+     - Rule in the interface chapter and in the LSU model. Not yet covered:
+       ``store_then_full_flush`` runs the program, but no flush of seed 1 falls
+       between the commit of a store and its retire slot, which the reference
+       model counts
    * - 14
      - Divides and load refills shared the MDU and LD completion ports with
        fixed-latency results, which can keep the port busy every cycle, so a
@@ -146,7 +153,9 @@ listed in the verification chapter and run by ``make test``.
        it had the fewest micro-ops in flight, and starved the others.
      - High
      - A thread is eligible only when its next micro-op fits its allowances.
-     - Not yet covered: needs several threads and the shares
+     - ``mt_eligibility_fq`` measures the integer thread's rename rate while
+       another thread cannot admit. It fails (known issue), and shares are
+       not built
    * - 17
      - A fixed one-group reserve in the allowances made small shares unusable
        and hung a thread whose cap was four.

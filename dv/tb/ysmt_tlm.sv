@@ -113,6 +113,8 @@ module ysmt_tlm
   int           sq_held               [NumThreads];
   mispredict_t  mispredict_now        [NumThreads];
   mispredict_t  mispredict_due        [NumThreads];
+  mispredict_t  mispredict_wait       [NumThreads];
+  longint       mispredict_wait_until [NumThreads];
   head_record_t last_flush_head       [NumThreads];
   head_record_t last_trap             [NumThreads];
   longint       last_event            [NumThreads];
@@ -260,6 +262,7 @@ module ysmt_tlm
       sq_held[t] = 0;
       mispredict_now[t].valid = 0;
       mispredict_due[t].valid = 0;
+      mispredict_wait[t].valid = 0;
       last_flush_head[t].valid = 0;
       last_trap[t].valid = 0;
       last_event[t] = cycle;
@@ -795,15 +798,26 @@ module ysmt_tlm
       if (redirect.valid && !flush.valid && redirect.kind != RedirectResume) begin
         fail($sformatf("redirect kind %0d of thread %0d without a flush", redirect.kind, t));
       end
+      // A mispredict left untaken must be killed by a full flush decided by its completion cycle
+      if (mispredict_wait[t].valid) begin
+        if ((flush.valid && flush.all) || !entries[t][mispredict_wait[t].seq].live) begin
+          mispredict_wait[t].valid = 0;
+        end else if (cycle >= mispredict_wait_until[t]) begin
+          fail($sformatf(
+               "mispredict of %s reported in cycle %0d is not taken and no full flush followed",
+               uop_name(
+                   t, mispredict_wait[t].seq
+               ),
+               mispredict_wait_until[t] - 3
+               ));
+          mispredict_wait[t].valid = 0;
+        end
+      end
+
       if (!flush.valid) begin
         if (mispredict_due[t].valid && entries[t][mispredict_due[t].seq].live) begin
-          fail($sformatf(
-               "mispredict of %s reported in cycle %0d is not taken",
-               uop_name(
-                   t, mispredict_due[t].seq
-               ),
-               cycle - 1
-               ));
+          mispredict_wait[t] = mispredict_due[t];
+          mispredict_wait_until[t] = cycle + 2;
         end
         continue;
       end
