@@ -9,11 +9,11 @@ module ysmt_engine
     input logic rst_ni,
 
     // Front-end channels
-    input  logic       [NumThreads-1:0]                  fe_valid_i,
-    input  count_t     [NumThreads-1:0]                  fe_count_i,
-    input  fe_uop_t    [NumThreads-1:0][     Width-1:0]  fe_group_i,
-    output count_t     [NumThreads-1:0]                  fe_accept_o,
-    output redirect_t  [NumThreads-1:0]                  redirect_o,
+    input  logic      [NumThreads-1:0]            fe_valid_i,
+    input  count_t    [NumThreads-1:0]            fe_count_i,
+    input  fe_uop_t   [NumThreads-1:0][Width-1:0] fe_group_i,
+    output count_t    [NumThreads-1:0]            fe_accept_o,
+    output redirect_t [NumThreads-1:0]            redirect_o,
 
     // Issue ports
     output issue_t [NumIssuePorts-1:0] issue_o,
@@ -138,19 +138,19 @@ module ysmt_engine
 
   // Issue queues, wakeup and issue registers
   ysmt_schedule u_schedule (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .dispatch_i      (dispatch),
-      .rob_alloc_i     (rob_alloc),
-      .flush_i         (flush),
-      .div_idle_i      (div_idle_i),
-      .cpl_i           (cpl_i),
-      .load_status_i   (load_status_i),
-      .issue_o         (issue_o),
-      .wakeup_o        (wakeup),
-      .queue_free_o    (queue_free),
-      .alu_port_load_o (alu_port_load),
-      .queue_count_o   (queue_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dispatch_i     (dispatch),
+      .rob_alloc_i    (rob_alloc),
+      .flush_i        (flush),
+      .div_idle_i     (div_idle_i),
+      .cpl_i          (cpl_i),
+      .load_status_i  (load_status_i),
+      .issue_o        (issue_o),
+      .wakeup_o       (wakeup),
+      .queue_free_o   (queue_free),
+      .alu_port_load_o(alu_port_load),
+      .queue_count_o  (queue_count)
   );
 
   // Registers and counters
@@ -193,7 +193,22 @@ module ysmt_engine
     end
   end
 
-  // Reset gating of outputs
-  `YSMT_ASSERT(IssueOnlyValidThread, 1'b1)
+  // Check that at most one thread is renamed per cycle
+  logic [NumThreads-1:0] accepting;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      accepting[thread] = fe_accept_o[thread] != '0;
+    end
+  end
+
+  `YSMT_ASSERT(OneThreadAccepts, $onehot0(accepting))
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_checks
+    `YSMT_ASSERT(
+        AcceptWithinGroup,
+        accepting[thread] |-> fe_valid_i[thread] && fe_accept_o[thread] <= fe_count_i[thread])
+    `YSMT_ASSERT(NoAcceptInRedirect, redirect_o[thread].valid |-> !accepting[thread])
+  end
 
 endmodule

@@ -116,14 +116,14 @@ package ysmt_pkg;
   } uop_class_e;
 
   typedef enum logic [2:0] {
-    PortAlu0   = 3'd0,
-    PortAluBr  = 3'd1,
-    PortAlu1   = 3'd2,
-    PortMdu    = 3'd3,
-    PortLoad   = 3'd4,
-    PortStore  = 3'd5,
-    PortFp     = 3'd6,
-    PortNone   = 3'd7
+    PortAlu0  = 3'd0,
+    PortAluBr = 3'd1,
+    PortAlu1  = 3'd2,
+    PortMdu   = 3'd3,
+    PortLoad  = 3'd4,
+    PortStore = 3'd5,
+    PortFp    = 3'd6,
+    PortNone  = 3'd7
   } port_e;
 
   // Completion ports beyond the seven issue ports
@@ -321,14 +321,14 @@ package ysmt_pkg;
   } disp_uop_t;
 
   typedef struct packed {
-    logic                        valid;
-    thread_t                     thread;
-    disp_uop_t [Width-1:0]       slot;
+    logic                  valid;
+    thread_t               thread;
+    disp_uop_t [Width-1:0] slot;
   } dispatch_t;
 
   // Sequence and ROB index given to each dispatched slot
   typedef struct packed {
-    seq_t     [Width-1:0] seq;
+    seq_t [Width-1:0]     seq;
     rob_idx_t [Width-1:0] rob_idx;
   } rob_alloc_t;
 

@@ -3,8 +3,8 @@
 `include "ysmt_assert.svh"
 
 module ysmt_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned DataW = 64,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned DataW = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,

@@ -47,24 +47,24 @@ module ysmt_regs
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
   localparam int unsigned RetireCountW = $clog2(NumRetireSlots + 1);
 
-  logic        mode_static_q;
-  logic [15:0] replay_threshold_q;
-  logic [15:0] replay_decay_q;
-  xlen_t [NumThreads-1:0] start_pc_q;
-  thread_ctrl_t [NumThreads-1:0] thread_ctrl_q;
-  logic [NumThreads-1:0][31:0] retired_q;
-  logic [NumThreads-1:0][31:0] issued_q;
+  logic                                mode_static_q;
+  logic         [          15:0]       replay_threshold_q;
+  logic         [          15:0]       replay_decay_q;
+  xlen_t        [NumThreads-1:0]       start_pc_q;
+  thread_ctrl_t [NumThreads-1:0]       thread_ctrl_q;
+  logic         [NumThreads-1:0][31:0] retired_q;
+  logic         [NumThreads-1:0][31:0] issued_q;
 
-  logic access;
-  logic write;
-  logic read;
-  logic thread_window;
-  logic [ThreadW-1:0] thread_sel;
-  logic [4:0] thread_offset;
-  logic thread_hit;
-  logic [31:0] read_data;
-  logic address_error;
-  logic write_error;
+  logic                                access;
+  logic                                write;
+  logic                                read;
+  logic                                thread_window;
+  logic         [   ThreadW-1:0]       thread_sel;
+  logic         [           4:0]       thread_offset;
+  logic                                thread_hit;
+  logic         [          31:0]       read_data;
+  logic                                address_error;
+  logic                                write_error;
 
   // Decode the access phase
   assign access = apb_psel_i && apb_penable_i;
@@ -74,8 +74,7 @@ module ysmt_regs
       apb_paddr_i < ThreadBase + 12'(NumThreads << ThreadStrideW);
   assign thread_offset = apb_paddr_i[ThreadStrideW-1:0];
   assign thread_sel = ThreadW'((apb_paddr_i - ThreadBase) >> ThreadStrideW);
-  assign thread_hit = thread_window && apb_paddr_i[1:0] == 2'b00 &&
-      thread_offset <= ThreadReplayed;
+  assign thread_hit = thread_window && apb_paddr_i[1:0] == 2'b00 && thread_offset <= ThreadReplayed;
 
   // Read mux and error decode
   always_comb begin
@@ -86,17 +85,17 @@ module ysmt_regs
       unique case (thread_offset)
         ThreadCtrl: write_error = 1'b0;
         ThreadState: begin
-          read_data = {30'd0, thread_state_i[thread_sel]};
+          read_data   = {30'd0, thread_state_i[thread_sel]};
           write_error = 1'b1;
         end
         ThreadStartLo: read_data = start_pc_q[thread_sel][31:0];
         ThreadStartHi: read_data = start_pc_q[thread_sel][63:32];
         ThreadRetired: begin
-          read_data = retired_q[thread_sel];
+          read_data   = retired_q[thread_sel];
           write_error = 1'b1;
         end
         ThreadIssued: begin
-          read_data = issued_q[thread_sel];
+          read_data   = issued_q[thread_sel];
           write_error = 1'b1;
         end
         ThreadReplayed: write_error = 1'b1;
@@ -105,11 +104,11 @@ module ysmt_regs
     end else begin
       unique case (apb_paddr_i)
         AddrId: begin
-          read_data = IdValue;
+          read_data   = IdValue;
           write_error = 1'b1;
         end
         AddrConfig: begin
-          read_data = {16'(RobEntries), 8'(NumCheckpoints), 4'd0, 4'(NumThreads)};
+          read_data   = {16'(RobEntries), 8'(NumCheckpoints), 4'd0, 4'(NumThreads)};
           write_error = 1'b1;
         end
         AddrMode: read_data = {31'd0, mode_static_q};
@@ -120,8 +119,8 @@ module ysmt_regs
     end
   end
 
-  assign apb_prdata_o = read ? read_data : '0;
-  assign apb_pready_o = 1'b1;
+  assign apb_prdata_o  = read ? read_data : '0;
+  assign apb_pready_o  = 1'b1;
   assign apb_pslverr_o = access && (address_error || (apb_pwrite_i && write_error));
 
   // Write the configuration registers
@@ -160,9 +159,9 @@ module ysmt_regs
         thread_ctrl_q[thread].start_pc <= start_pc_q[thread];
         if (write && thread_hit && thread_offset == ThreadCtrl &&
             thread_sel == ThreadW'(thread)) begin
-          thread_ctrl_q[thread].park <= apb_pwdata_i[0];
-          thread_ctrl_q[thread].wake <= apb_pwdata_i[1];
-          thread_ctrl_q[thread].kill <= apb_pwdata_i[2];
+          thread_ctrl_q[thread].park  <= apb_pwdata_i[0];
+          thread_ctrl_q[thread].wake  <= apb_pwdata_i[1];
+          thread_ctrl_q[thread].kill  <= apb_pwdata_i[2];
           thread_ctrl_q[thread].start <= apb_pwdata_i[3];
         end
       end
@@ -171,30 +170,37 @@ module ysmt_regs
 
   assign thread_ctrl_o = thread_ctrl_q;
 
-  // Count retirements and issues per thread
+  // Count retirements and issues of this cycle per thread
+  logic [NumThreads-1:0][RetireCountW-1:0] retired_now;
+  logic [NumThreads-1:0][ IssueCountW-1:0] issued_now;
+
+  always_comb begin
+    retired_now = '0;
+    issued_now  = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int slot = 0; slot < NumRetireSlots; slot++) begin
+        if (retire_i[slot].valid && !retire_i[slot].trap &&
+            retire_i[slot].thread == ThreadW'(thread)) begin
+          retired_now[thread] = retired_now[thread] + 1'b1;
+        end
+      end
+      for (int port = 0; port < NumIssuePorts; port++) begin
+        if (issue_i[port].valid && issue_i[port].uop.thread == ThreadW'(thread)) begin
+          issued_now[thread] = issued_now[thread] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Accumulate the counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired_q <= '0;
       issued_q  <= '0;
     end else begin
       for (int thread = 0; thread < NumThreads; thread++) begin
-        logic [RetireCountW-1:0] retired_now;
-        logic [IssueCountW-1:0] issued_now;
-        retired_now = '0;
-        issued_now = '0;
-        for (int slot = 0; slot < NumRetireSlots; slot++) begin
-          if (retire_i[slot].valid && !retire_i[slot].trap &&
-              retire_i[slot].thread == ThreadW'(thread)) begin
-            retired_now = retired_now + 1'b1;
-          end
-        end
-        for (int port = 0; port < NumIssuePorts; port++) begin
-          if (issue_i[port].valid && issue_i[port].uop.thread == ThreadW'(thread)) begin
-            issued_now = issued_now + 1'b1;
-          end
-        end
-        retired_q[thread] <= retired_q[thread] + 32'(retired_now);
-        issued_q[thread]  <= issued_q[thread] + 32'(issued_now);
+        retired_q[thread] <= retired_q[thread] + 32'(retired_now[thread]);
+        issued_q[thread]  <= issued_q[thread] + 32'(issued_now[thread]);
       end
     end
   end
