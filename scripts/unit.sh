@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the unit testbenches
+# Run the unit testbenches side by side
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -8,14 +8,25 @@ passed=0
 failed=0
 mkdir -p build/unit
 
+# Start every unit in the background
+declare -A pids
 for unit in "${units[@]}"; do
-  echo "unit: $unit"
   if [ ! -f "dv/unit/$unit/run.sh" ]; then
     echo "unit: $unit has no run script"
+    continue
+  fi
+  echo "unit: starting $unit"
+  bash "dv/unit/$unit/run.sh" >"build/unit/$unit.log" 2>&1 &
+  pids[$unit]=$!
+done
+
+# Collect the results in list order
+for unit in "${units[@]}"; do
+  if [ -z "${pids[$unit]:-}" ]; then
     failed=$((failed + 1))
     continue
   fi
-  if bash "dv/unit/$unit/run.sh" >"build/unit/$unit.log" 2>&1; then
+  if wait "${pids[$unit]}"; then
     echo "unit: $unit passed"
     passed=$((passed + 1))
   else
