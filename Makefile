@@ -25,3 +25,5 @@ model:
 
 clean:
 	rm -rf build
+
+include syn/Makefile.inc

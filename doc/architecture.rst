@@ -172,3 +172,4 @@ Unit chapters
    units/rename
    units/commit
    units/schedule
+   synthesis

@@ -37,6 +37,12 @@ for build in full small; do
   run "slang $build" slang -q --top ysmt_engine -I rtl "${slang_defines[@]}" $files
 done
 
+# Lint the synthesis harness of the wakeup-select loop
+# shellcheck disable=SC2086
+run "verilator synthesis harness" verilator --lint-only -Wall "${waivers[@]}" -Irtl \
+  --top-module ysmt_syn_iq0_loop rtl/ysmt_pkg.sv rtl/ysmt_select.sv rtl/ysmt_issue_queue.sv \
+  syn/ysmt_syn_iq0_loop.sv
+
 if [ $status -ne 0 ]; then
   echo "lint: FAILED"
   exit 1

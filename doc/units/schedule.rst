@@ -136,21 +136,12 @@ in one cycle. Only the divider mask and the per-thread poison mask (both
 registered) are ANDed into the request. Flush kills, occupancy counts and the
 payload mux hang off the loop and do not feed it.
 
-The loop was measured on IQ0 alone, with its ALU0 and ALU/BR wakeups fed back to
-its own bus inputs. The queue was synthesized with Yosys (``read_slang``) and ABC
-using the flow's speed script (mapping, buffering and sizing) against the ASAP7
-RVT slow-corner libraries, and the netlist was timed with OpenSTA at 3.125 ns.
-
-======================================  ===========  ==========================
-Path                                    Delay        Slack at 3.125 ns
-======================================  ===========  ==========================
-Longest register to register            2.06 ns      1.03 ns
-Loop through the fed-back ALU bus       2.00 ns      1.09 ns
-======================================  ===========  ==========================
-
-These figures have an ideal clock, no wire load and flops that were not resized. In the engine the ALU buses
-also reach the other three queues and rename, which adds fanout buffering to
-the bus segment of the loop.
+The loop is measured by ``make synth`` on IQ0 alone, inside a harness that
+feeds its ALU0 and ALU/BR wakeup buses back from its own grants. The synthesis
+chapter gives the flow, the figures and what they leave out. Before placement
+the path from a ready flop back to a ready flop arrives at 1439 ps, with 1651 ps
+of slack at 3.125 ns. In the engine the ALU buses also reach the other three
+queues and rename, which adds fanout buffering to the bus segment of the loop.
 
 Verification
 ------------
