@@ -185,6 +185,52 @@ module tb_schedule;
     finish_case("back to back across queues");
   endtask
 
+  // Check that a chain of late results reaches its consumer while other threads load the port
+  // The other threads wake on the refill bus in the cycle the remainder's result wakes the add,
+  // so the add competes with four ready entries of every other thread for ALU0.
+  task automatic late_chain_case();
+    int at;
+    int woken;
+    int seen;
+    clear_watch(preg_t'(8'h52));
+    dispatch_one(0, PortMdu, UopDiv, RegInt, preg_t'(8'h51), RegInt, preg_t'(8'h50), 1'b0, at);
+    dispatch_one(0, PortAlu0, UopAlu, RegInt, preg_t'(8'h52), RegInt, preg_t'(8'h51), 1'b0, at);
+    for (int thread = 1; thread < NumThreads; thread++) begin
+      for (int count = 0; count < 4; count++) begin
+        dispatch_one(thread, PortAlu0, UopAlu, RegInt, preg_t'(8'h80 + 4 * thread + count), RegInt,
+                     preg_t'(8'h70), 1'b0, at);
+      end
+    end
+    idle(2);
+
+    // Wake the remainder from its divide
+    complete_divide(0, preg_t'(8'h50), woken);
+    idle(4);
+    expect_equal("remainder issue", issued_at.exists(8'h51) ? issued_at[8'h51] : -1, woken + 3);
+
+    // Complete the remainder and release the other threads together
+    cpl = '0;
+    cpl[CplDiv].valid = 1'b1;
+    cpl[CplDiv].thread = '0;
+    cpl[CplDiv].dst_class = RegInt;
+    cpl[CplDiv].dst = preg_t'(8'h51);
+    cpl[CplRefill].valid = 1'b1;
+    cpl[CplRefill].thread = thread_t'(NumThreads - 1);
+    cpl[CplRefill].dst_class = RegInt;
+    cpl[CplRefill].dst = preg_t'(8'h70);
+    woken = cycle;
+    @(negedge clk);
+    cpl = '0;
+    idle(4 * NumThreads + 4);
+    seen = issued_at.exists(8'h52) ? issued_at[8'h52] : -1;
+    if (seen < woken + 3 || seen > woken + 2 + NumThreads) begin
+      errors++;
+      $display("  MISMATCH add issue: expected %0d to %0d seen %0d", woken + 3,
+               woken + 2 + NumThreads, seen);
+    end
+    finish_case("late result chain under port contention");
+  endtask
+
   // Check the late divide bus and its flush
   task automatic late_case(bit killed);
     int at;
@@ -239,6 +285,7 @@ module tb_schedule;
     killed_wakeup_case(PortAlu0, UopAlu, BusAlu0, 0);
 
     back_to_back_case();
+    late_chain_case();
     late_case(1'b0);
     late_case(1'b1);
 
