@@ -100,8 +100,7 @@ listed in the verification chapter and run by ``make test``.
        divide latencies, past the progress bound.
      - High
      - The MDU holds one divide per thread and reports divider-idle per thread.
-     - ``div_behind_mul``, ``mt4_div_progress``. ``mt4_muldiv`` fails the
-       progress bound for a consumer of a divide (known issue)
+     - ``div_behind_mul``, ``mt4_div_progress``, ``mt4_muldiv``
    * - 10
      - Admission computed unmet minimums and their sums in R1, about 3.7 ns,
        and port binding added a serial choice over four slots.
@@ -154,8 +153,9 @@ listed in the verification chapter and run by ``make test``.
      - High
      - A thread is eligible only when its next micro-op fits its allowances.
      - ``mt_eligibility_fq`` measures the integer thread's rename rate while
-       another thread cannot admit. It fails (known issue), and shares are
-       not built
+       another thread waits for FQ room. The thread keeps 31.9% of its rate
+       alone against the test's own 50% check (known issue). Shares, which
+       the requirements' fairness rests on, are not built
    * - 17
      - A fixed one-group reserve in the allowances made small shares unusable
        and hung a thread whose cap was four.

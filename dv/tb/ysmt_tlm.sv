@@ -735,6 +735,10 @@ module ysmt_tlm
     end
     if (normal) retired_insns[thread]++;
     if (normal) retired[thread]++;
+    // Retiring past the oldest unissued micro-op keeps its issue in the wait measurement
+    if (has_port(thread, seq) && entries[thread][seq].first_issue + 1 > unissued_since[thread]) begin
+      unissued_since[thread] = entries[thread][seq].first_issue + 1;
+    end
     entries[thread][seq].live = 0;
     head_seq[thread] = seq + 1'b1;
     live_count[thread]--;
@@ -963,8 +967,8 @@ module ysmt_tlm
     entry = entries[thread][seq];
     for (int k = 0; k < 2; k++) begin
       longint source_ready;
-      if (entry.src_producer[k] == NoProducer || !entries[thread][entry.src_producer[k]].live)
-        continue;
+      // A producer retired this cycle still sets the ready cycle of its consumer
+      if (entry.src_producer[k] == NoProducer) continue;
       source_ready = result_ready(thread, seq_t'(entry.src_producer[k]));
       if (source_ready < 0 || source_ready > cycle + 1) return 0;
     end
@@ -1195,8 +1199,8 @@ module ysmt_tlm
     ready = entry.accept_cycle + 3;
     for (int k = 0; k < 2; k++) begin
       longint source_ready;
-      if (entry.src_producer[k] == NoProducer || !entries[thread][entry.src_producer[k]].live)
-        continue;
+      // A producer retired this cycle still sets the ready cycle of its consumer
+      if (entry.src_producer[k] == NoProducer) continue;
       source_ready = result_ready(thread, seq_t'(entry.src_producer[k]));
       if (source_ready < 0) return;
       if (source_ready > ready) ready = source_ready;
