@@ -215,8 +215,9 @@ Directed tests
 --------------
 
 Each counterexample below was found while the model lacked the rule named in
-brackets. Each becomes a directed test of the top-level testbench, not yet
-written because the replay unit does not exist yet. Cycle 1 is the cycle in
+brackets. Each is approximated by a directed test of the top-level testbench, which
+forces the status of loads to given addresses with ``+miss_address`` and
+``+conflict_address`` and cannot place micro-ops in exact cycles. Cycle 1 is the cycle in
 which the first load is selected (its S), and bit b is the bit of its wakeup
 in cycle 4.
 
@@ -228,12 +229,16 @@ in cycle 4.
    again two cycles after A's REFILL completion, with its final address. Seen
    without the rule: the LSU received B with an address that was not final,
    and the engine had B both waiting and in flight.
+   The test ``replay_dependent_load_miss`` forces the pointer load of a
+   load-to-load chain to miss.
 #. **Dependent dispatched in S+4** (rules 3 and 4). Thread 0 load A is selected
    in 1 and wakes in 4, and the LSU presents ``LoadMiss`` for A in 5. A load or
    ALU micro-op B reading A's destination is dispatched at the end of 5 and is
    ready with bit b. Expected: B is not selected in 6 and is selected two
    cycles after A's REFILL completion. Seen without the rule: B was selected
    in 6 and presented in 7 with a source that was no longer valid.
+   The test ``replay_dispatch_s4`` makes a load miss and delays its ALU and
+   load dependents at rename behind six independent micro-ops.
 #. **Hit in S+5 against a wakeup of S+5** (rule 2). Thread 1 load L is selected
    in 1 and wakes in 4 with bit b. Thread 1 ALU micro-op A reading L is
    dispatched at the end of 5. In 6 L's hit is applied and A is selected and
@@ -242,6 +247,8 @@ in cycle 4.
    in 9. Expected: C is presented once and thread 1's replayed count does not
    change. Seen without the rule: A's register kept bit b after 6, so C was
    sent back by N's miss although it does not depend on N.
+   The test ``replay_hit_s5_bus`` runs a load, its ALU dependent and that
+   dependent's consumer on both threads, with every thread 0 load missing.
 #. **Multiply issue register at the hit** (rules 2 and 7). Thread 1 load L is
    selected in 1 and wakes in 4 with bit b, and multiply M reading L is
    selected in 5. In 6 L's hit is applied while M is on the MDU port. Thread 0
@@ -250,6 +257,8 @@ in cycle 4.
    wakeup in 7 carries no poison, and D is presented once. Seen without the
    rule: M's wakeup carried bit b into 7, where it already named N, so D was
    sent back by N's miss.
+   The test ``replay_mul_hit`` does the same with a multiply of the loaded
+   value in place of the ALU dependent.
 #. **Flush in the select cycle of a multiply or a load** (rule 10). Thread 0
    multiply M (or load L) is selected in 1, and thread 0 is flushed with M (or
    L) killed in 1. Repeat with the flush in 2, and for the load in 3. Thread 1
@@ -258,6 +267,9 @@ in cycle 4.
    (load), and Y is selected only after X's wakeup. Seen without the rule:
    the killed micro-op's delayed wakeup named a register that was free and
    then allocated to thread 1.
+   The test ``replay_flush_select`` mispredicts a thread 0 branch so that a
+   multiply and a missing load are killed while thread 1 reuses registers in a
+   chain of producers and consumers.
 #. **Dependent held across a miss** (rule 5). Thread 1 load L is selected in 1
    and wakes in 4. ALU micro-op A reading L is selected in 5 with bit b. In 6
    L's ``LoadMiss`` is applied while A is on its port. Expected: A's port
@@ -265,6 +277,8 @@ in cycle 4.
    selected again two cycles after L's REFILL completion and completes once.
    Seen without the rule: A's entry was freed in 6 and A completed on a value
    that L never delivered.
+   The test ``replay_held_dependent`` makes a thread 1 load miss with an ALU
+   dependent directly behind it.
 #. **Status of a killed load** (rule 8). Thread 1 load L is selected in 1 and
    received by the LSU in 2. Thread 1 is flushed with L killed in 5. The LSU
    presents ``LoadMiss`` for L in 5. Expected: the status is ignored in 6,
@@ -275,11 +289,16 @@ in cycle 4.
    is applied. L2 must not be marked missed. Seen
    without the rule: the status was applied to a load that was no longer in
    flight.
+   The test ``replay_killed_status`` mispredicts a thread 1 branch onto a load
+   that misses, and the load after the restore takes its sequence number.
 #. **Loads killed after reception** (rule 8). Thread 1 loads A and B are
    selected in 1 and 2, and thread 1 is flushed entirely in 4. Expected: the
    LSU presents statuses for A in 5 and for B in 6, and the engine ignores
    both. Seen without the rule: an LSU that dropped the statuses of killed
    loads left the engine's record of S+5 without its status.
+   The test ``replay_killed_after_reception`` puts two missing thread 1 loads
+   behind a branch that waits for a divide, so they are received and then
+   killed.
 
 The following tests cover rules that no counterexample needed, at their
 boundaries.
@@ -287,14 +306,22 @@ boundaries.
 #. **Refill in S+5** (rule 11). The LSU presents ``LoadMiss`` for load L in 5
    and the REFILL completion in 6. Expected: L's dependents are woken in 7 and
    selected from 8.
+   The test ``replay_refill_s5`` runs with ``+miss_latency=0`` and a load
+   that always misses.
 #. **Throttled and unthrottled loads two cycles apart** (rule 12). Thread 1 is
    throttled. Its load L is selected in 1 and thread 0's load N in 3, each with
    a dependent. Repeat with L hitting, missing and conflicting. Expected: L's
    dependent is not selected in 5 and 6 and is selected from 7 on a hit, only
    after the refill on a miss, and with no replayed issue of thread 1 except
    L's own reselection on a conflict. N's dependent can be selected from 7.
+   The tests ``replay_throttle_hit``, ``replay_throttle_miss`` and
+   ``replay_throttle_conflict`` run a load with a dependent on both threads,
+   with the thread 1 load hitting, missing or conflicting once, and cannot
+   set the throttle, which the replay unit will drive.
 #. **Both threads flushed in one cycle** (rule 10). Both threads have a load
    between S+1 and S+5, a held dependent and a missed load waiting for its
    refill, and both are flushed in the same cycle. Expected: nothing of either
    thread issues, wakes or completes after the flush, and the statuses of the
    killed loads are ignored.
+   The test ``replay_double_flush`` runs one program on both threads with
+   every branch mispredicted and a load missing on each thread.

@@ -213,7 +213,10 @@ otherwise the test fails. Every figure is printed on a line that begins with
 
 The neighbor models take ``+seed``, ``+mispredict_pct``, ``+mispredict_pc``,
 ``+gap_pct``, ``+div_latency``, ``+div_latency_max``, ``+miss_pct``,
-``+miss_latency``, ``+conflict_pct`` and ``+conflict_latency``.
+``+miss_latency``, ``+conflict_pct`` and ``+conflict_latency``. The LSU model
+also takes ``+miss_address`` and ``+conflict_address``, lists of 8-byte words
+whose loads always miss, or conflict the first time, which the replay tests use
+to place a miss on one load.
 
 Test plan
 ---------

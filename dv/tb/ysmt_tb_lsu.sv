@@ -80,6 +80,8 @@ module ysmt_tb_lsu
   int conflict_pct[NumThreads];
   int miss_latency[NumThreads];
   int conflict_latency;
+  xlen_t miss_addresses[$];
+  xlen_t conflict_addresses[$];
   logic [63:0] seed;
   logic in_reset;
 
@@ -102,6 +104,7 @@ module ysmt_tb_lsu
   logic [NumThreads-1:0] finished_q;
   logic [63:0] random_q;
   int cycle_q;
+  logic conflicted_q[$];
 
   function automatic logic [63:0] next_random(logic [63:0] state);
     logic [63:0] value;
@@ -144,8 +147,33 @@ module ysmt_tb_lsu
     end
   endtask
 
+  // Split a comma-separated list of hex addresses
+  function automatic void parse_addresses(string text, ref xlen_t addresses[$]);
+    string item;
+    xlen_t address;
+    item = "";
+    for (int position = 0; position <= text.len(); position++) begin
+      if (position == text.len() || text[position] == ",") begin
+        if (item.len() > 0 && $sscanf(item, "%h", address) == 1) addresses.push_back(address);
+        item = "";
+      end else begin
+        item = {item, text.substr(position, position)};
+      end
+    end
+  endfunction
+
+  function automatic int word_position(xlen_t addresses[$], xlen_t address);
+    foreach (addresses[position]) begin
+      if (addresses[position][63:3] == address[63:3]) return position;
+    end
+    return -1;
+  endfunction
+
   initial begin
     int value;
+    string text;
+    if ($value$plusargs("miss_address=%s", text)) parse_addresses(text, miss_addresses);
+    if ($value$plusargs("conflict_address=%s", text)) parse_addresses(text, conflict_addresses);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("conflict_latency=%d", conflict_latency)) conflict_latency = 1;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -312,6 +340,8 @@ module ysmt_tb_lsu
       refill_q.delete();
       verified_q.delete();
       refilled_q.delete();
+      conflicted_q.delete();
+      foreach (conflict_addresses[position]) conflicted_q.push_back(1'b0);
       load_cpl_q   <= '0;
       refill_cpl_q <= '0;
       store_cpl_q  <= '0;
@@ -439,12 +469,23 @@ module ysmt_tb_lsu
       if (entering.valid) begin
         int unsigned thread;
         int unsigned bank;
+        int forced_conflict;
         thread = int'(entering.uop.thread);
         bank = int'(entering.address[5:3]);
         entering.killed = entering.killed || killed(flush_i[thread], entering.uop.seq);
         random = next_random(random);
+        // Force the status of loads to listed words. A conflict word conflicts on
+        // its first load only, so the load can complete when it comes back.
+        forced_conflict = word_position(conflict_addresses, entering.address);
+        if (forced_conflict >= 0 && conflicted_q[forced_conflict]) forced_conflict = -1;
         if (entering.exception) begin
           entering.status = LoadHit;
+        end else if (forced_conflict >= 0) begin
+          entering.status = LoadConflict;
+          conflicted_q[forced_conflict] = 1'b1;
+        end else if (word_position(miss_addresses, entering.address) >= 0) begin
+          entering.status = LoadMiss;
+          entering.ready_cycle = cycle_q + 1 + miss_latency[thread];
         end else if (cycle_q < bank_busy_until_q[bank] ||
                      int'(random % 100) < conflict_pct[thread]) begin
           entering.status = LoadConflict;
