@@ -308,6 +308,31 @@ status. The rules by which the engine applies a status, and the decisions taken
 when the replay protocol was model-checked, are given in the replay model
 chapter.
 
+Replayed issues and the replay throttle
+---------------------------------------
+
+A micro-op whose port valid is lowered in its S+1 because it carries the
+poison bit of a load whose ``LoadMiss`` or ``LoadConflict`` is applied in that
+cycle is a dropped issue. The ``replayed`` count of thread T rises by one for
+every dropped issue of T and by one for every ``LoadConflict`` of T that is
+applied, because the load is selected again. A ``LoadMiss`` is not a replay of
+the load itself. The ``issued`` count rises by one for every micro-op of T
+whose port valid is high.
+
+Each thread has a 16-bit replay level, zero after reset. Every replayed issue
+of T raises the level of T by one, saturating at 65,535. T also has an issue
+counter that adds the micro-ops T presents on the ports in each cycle. When
+the counter reaches ``REPLAY_DECAY`` (one when the register holds zero),
+``REPLAY_DECAY`` is subtracted from it and the level drops by one unless it is
+zero, at most once per cycle. T is replay-throttled in cycle c+1 when its
+level at the end of c is above ``REPLAY_THRESHOLD``. While T is throttled,
+select masks every entry of T that carries a live poison bit (replay model
+chapter, rule 12), so nothing of T is dropped on a miss, and the dependents of
+a load of T that hits are selected from S+6 instead of S+4. No other thread's
+select, timing or entries change. The reset values (threshold 24, decay 16)
+hold the long-run replayed issues of a thread under one in sixteen of its
+issues.
+
 Stores and the store queue
 --------------------------
 
@@ -560,3 +585,45 @@ Register                       Offset  Type  Fields
 
 A control write takes effect in the cycle after the APB access phase. Writing
 several control bits at once applies them in the order kill, start, park, wake.
+
+Shares, modes and throttles
+---------------------------
+
+Every thread holds a minimum and a cap on seven shared resources. A share
+register sets both in one write.
+
+==============================  ===========================  ====  ==========================================
+Register                        Offset                       Type  Fields
+==============================  ===========================  ====  ==========================================
+``SHARE(T,R)``                  0x200 + 32T + 4R             RW    [8:0] minimum, [24:16] cap
+==============================  ===========================  ====  ==========================================
+
+==  ============  ==========  ================  =====================
+R   Resource      Pool        Reset minimum     Reset cap
+==  ============  ==========  ================  =====================
+0   ROB entries   256         32                160
+1   IQ0 entries   24          3                 15
+2   IQ1 entries   24          3                 15
+3   MQ entries    32          4                 20
+4   FQ entries    24          3                 15
+5   Integer regs  131         16                83
+6   FP regs       64          8                 40
+==  ============  ==========  ================  =====================
+
+The register pools are the renaming registers, the physical registers beyond
+those that hold the architectural state of the threads. The reset minimum is
+an eighth of the pool and the reset cap is the pool less the minimums of the
+other threads. In the two-thread build the same rule gives the reset values
+from its own pools.
+
+A write to ``SHARE(T,R)`` whose minimum exceeds its cap, whose cap exceeds
+the pool, or that would make the minimums of all threads for R exceed the pool
+is answered with ``apb_pslverr_o`` and changes nothing. A new minimum or cap
+applies to allocations from the cycle after the write. A thread above a new
+cap keeps what it holds and allocates nothing of that resource until it has
+drained below the cap. Nothing is flushed.
+
+``MODE`` bit 0 selects static mode. In static mode the minimum and the cap of
+every thread are a quarter of every pool, and the share registers keep their
+values but are ignored. Switching the mode applies to later allocations in
+the same way as a share write.

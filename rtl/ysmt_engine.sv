@@ -190,6 +190,8 @@ module ysmt_engine
       status_o[thread].retired   = retired_count[thread];
       status_o[thread].issued    = issued_count[thread];
       status_o[thread].replayed  = replayed_count[thread];
+      status_o[thread].replay_throttled = 1'b0;
+      status_o[thread].miss_throttled = 1'b0;
     end
   end
 

@@ -245,6 +245,16 @@ package ysmt_pkg;
     load_status_e status;
   } load_status_t;
 
+  // Load status applied by the replay unit in S+5 of the load, registered
+  typedef struct packed {
+    logic         valid;
+    thread_t      thread;
+    seq_t         seq;
+    rob_idx_t     rob_idx;
+    load_status_e status;
+    poison_t      poison;
+  } replay_apply_t;
+
   // Retire slot
   typedef struct packed {
     logic       valid;
@@ -280,6 +290,8 @@ package ysmt_pkg;
     logic [31:0] retired;
     logic [31:0] issued;
     logic [31:0] replayed;
+    logic replay_throttled;
+    logic miss_throttled;
   } thread_status_t;
 
   // Wakeup bus
@@ -312,9 +324,11 @@ package ysmt_pkg;
     reg_class_e src1_class;
     preg_t      src1;
     logic       src1_ready;
+    poison_t    src1_poison;
     reg_class_e src2_class;
     preg_t      src2;
     logic       src2_ready;
+    poison_t    src2_poison;
     logic       has_cp;
     cp_id_t     cp_id;
     sq_idx_t    sq_idx;
@@ -371,6 +385,29 @@ package ysmt_pkg;
     sq_idx_t sq_idx;
   } sq_rewind_t;
 
+  // Shared resources with a per-thread minimum and cap
+  localparam int unsigned NumResources = 7;
+  localparam int unsigned ShareW = 9;
+
+  typedef enum logic [2:0] {
+    ResRob    = 3'd0,
+    ResIq0    = 3'd1,
+    ResIq1    = 3'd2,
+    ResMq     = 3'd3,
+    ResFq     = 3'd4,
+    ResIntReg = 3'd5,
+    ResFpReg  = 3'd6
+  } resource_e;
+
+  typedef logic [ShareW-1:0] share_count_t;
+
+  typedef struct packed {
+    share_count_t minimum;
+    share_count_t cap;
+  } share_t;
+
+  typedef share_t [NumResources-1:0] thread_shares_t;
+
   // Software control of one thread
   typedef struct packed {
     logic  park;
@@ -381,6 +418,34 @@ package ysmt_pkg;
   } thread_ctrl_t;
 
   // Helpers
+  function automatic share_count_t resource_pool(resource_e resource);
+    unique case (resource)
+      ResRob:    return share_count_t'(RobEntries);
+      ResIq0:    return share_count_t'(Iq0Entries);
+      ResIq1:    return share_count_t'(Iq1Entries);
+      ResMq:     return share_count_t'(MqEntries);
+      ResFq:     return share_count_t'(FqEntries);
+      ResIntReg: return share_count_t'(IntSpare);
+      default:   return share_count_t'(FpSpare);
+    endcase
+  endfunction
+
+  // Dynamic-mode reset share: an eighth of the pool as minimum, the rest of the pool as cap
+  function automatic share_t share_reset(resource_e resource);
+    share_t share;
+    share.minimum = resource_pool(resource) >> 3;
+    share.cap = resource_pool(resource) - share_count_t'(NumThreads - 1) * share.minimum;
+    return share;
+  endfunction
+
+  // Static-mode share: a quarter of the pool as both minimum and cap
+  function automatic share_t share_static(resource_e resource);
+    share_t share;
+    share.minimum = resource_pool(resource) >> 2;
+    share.cap = resource_pool(resource) >> 2;
+    return share;
+  endfunction
+
   function automatic port_e queue_first_port(queue_e queue);
     unique case (queue)
       QueueIq0: return PortAlu0;

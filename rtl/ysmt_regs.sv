@@ -43,7 +43,7 @@ module ysmt_regs
   localparam logic [4:0] ThreadIssued = 5'h14;
   localparam logic [4:0] ThreadReplayed = 5'h18;
   localparam logic [15:0] ReplayThresholdReset = 16'd24;
-  localparam logic [15:0] ReplayDecayReset = 16'd2;
+  localparam logic [15:0] ReplayDecayReset = 16'd16;
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
   localparam int unsigned RetireCountW = $clog2(NumRetireSlots + 1);
 

@@ -340,6 +340,7 @@ module ysmt_rename
         int_ready_i[2*slot],
         fp_ready_i[2*slot]
       );
+      dispatch_o.slot[slot].src1_poison = '0;
       dispatch_o.slot[slot].src2_class = r2_slot_q[slot].uop.src2_class;
       dispatch_o.slot[slot].src2 = r2_slot_q[slot].src2;
       dispatch_o.slot[slot].src2_ready = source_ready(
@@ -348,6 +349,7 @@ module ysmt_rename
         int_ready_i[2*slot+1],
         fp_ready_i[2*slot+1]
       );
+      dispatch_o.slot[slot].src2_poison = '0;
       dispatch_o.slot[slot].has_cp = take_cp && slot == branch_slot;
       dispatch_o.slot[slot].cp_id = cp_free_id_i;
       dispatch_o.slot[slot].sq_idx = sq_idx;
