@@ -29,10 +29,13 @@ module ysmt_free_list
     input preg_release_t [NumReleases-1:0] release_i,
 
     // Allocation masks
-    input preg_t    [         Width-1:0]                     mask_preg_i,
-    input logic     [         Width-1:0][NumCheckpoints-1:0] mask_set_i,
-    input logic     [NumCheckpoints-1:0]                     mask_clear_i,
-    input restore_t                                          restore_i,
+    input preg_t    [         Width-1:0] mask_preg_i,
+    input logic     [         Width-1:0] mask_slot_i,
+    input logic     [         Width-1:0] mask_after_i,
+    input logic     [NumCheckpoints-1:0] mask_thread_i,
+    input logic     [NumCheckpoints-1:0] mask_new_i,
+    input logic     [NumCheckpoints-1:0] mask_clear_i,
+    input restore_t                      restore_i,
 
     // Accounting
     output logic [NumThreads-1:0][PregW:0] thread_regs_o,
@@ -197,19 +200,25 @@ module ysmt_free_list
   assign available_d = (available_q & ~inserted) | freed;
 
   // Update the allocation masks
-  preg_vec_t [Width-1:0] mask_onehot;
+  // Every register of the group goes into the thread's masks and the registers after the
+  // branch also into the new one, so two vectors serve all 24 masks instead of four ports.
+  preg_vec_t group_regs;
+  preg_vec_t after_regs;
 
   always_comb begin
+    group_regs = '0;
+    after_regs = '0;
     for (int slot = 0; slot < Width; slot++) begin
-      mask_onehot[slot] = preg_onehot(mask_preg_i[slot]);
-    end
-    for (int cp = 0; cp < NumCheckpoints; cp++) begin
-      mask_d[cp] = mask_q[cp] & ~freed;
-      for (int slot = 0; slot < Width; slot++) begin
-        if (mask_set_i[slot][cp]) begin
-          mask_d[cp] = mask_d[cp] | mask_onehot[slot];
+      if (mask_slot_i[slot]) begin
+        group_regs = group_regs | preg_onehot(mask_preg_i[slot]);
+        if (mask_after_i[slot]) begin
+          after_regs = after_regs | preg_onehot(mask_preg_i[slot]);
         end
       end
+    end
+    for (int cp = 0; cp < NumCheckpoints; cp++) begin
+      mask_d[cp] = (mask_q[cp] & ~freed) | ({NumPregs{mask_thread_i[cp]}} & group_regs)
+                 | ({NumPregs{mask_new_i[cp]}} & after_regs);
       if (mask_clear_i[cp]) begin
         mask_d[cp] = '0;
       end

@@ -48,15 +48,18 @@ module ysmt_rename
     input flush_t       [    NumThreads-1:0] flush_i,
 
     // Dispatch at the end of R2
-    output dispatch_t                                     dispatch_o,
-    output logic      [    Width-1:0]                     map_write_o,
-    output logic      [    Width-1:0]                     int_busy_o,
-    output logic      [    Width-1:0]                     fp_busy_o,
-    output logic      [    Width-1:0][NumCheckpoints-1:0] int_mask_set_o,
-    output logic      [    Width-1:0][NumCheckpoints-1:0] fp_mask_set_o,
-    output logic                                          cp_alloc_o,
-    output seq_t                                          cp_alloc_seq_o,
-    output logic      [SnapshotW-1:0]                     cp_alloc_map_o,
+    output dispatch_t                      dispatch_o,
+    output logic      [         Width-1:0] map_write_o,
+    output logic      [         Width-1:0] int_busy_o,
+    output logic      [         Width-1:0] fp_busy_o,
+    output logic      [         Width-1:0] int_mask_slot_o,
+    output logic      [         Width-1:0] fp_mask_slot_o,
+    output logic      [         Width-1:0] mask_after_o,
+    output logic      [NumCheckpoints-1:0] mask_thread_o,
+    output logic      [NumCheckpoints-1:0] mask_new_o,
+    output logic                           cp_alloc_o,
+    output seq_t                           cp_alloc_seq_o,
+    output logic      [     SnapshotW-1:0] cp_alloc_map_o,
 
     // Registers of a squashed R2 group
     output preg_release_t [Width-1:0] squash_release_o
@@ -291,22 +294,15 @@ module ysmt_rename
 
   // Add dispatched registers to the allocation masks
   always_comb begin
-    logic [NumCheckpoints-1:0] thread_masks;
-    logic [NumCheckpoints-1:0] new_mask;
     for (int cp = 0; cp < NumCheckpoints; cp++) begin
-      thread_masks[cp] = cp_active_i[cp] && cp_owner_i[cp] == r2_thread_q;
+      mask_thread_o[cp] = cp_active_i[cp] && cp_owner_i[cp] == r2_thread_q;
     end
-    new_mask = '0;
-    new_mask[cp_free_id_i] = take_cp;
+    mask_new_o = '0;
+    mask_new_o[cp_free_id_i] = take_cp;
     for (int slot = 0; slot < Width; slot++) begin
-      int_mask_set_o[slot] = '0;
-      fp_mask_set_o[slot]  = '0;
-      if (slot_live[slot] && r2_slot_q[slot].dst_class == RegInt) begin
-        int_mask_set_o[slot] = thread_masks | (slot > branch_slot ? new_mask : '0);
-      end
-      if (slot_live[slot] && r2_slot_q[slot].dst_class == RegFp) begin
-        fp_mask_set_o[slot] = thread_masks | (slot > branch_slot ? new_mask : '0);
-      end
+      int_mask_slot_o[slot] = slot_live[slot] && r2_slot_q[slot].dst_class == RegInt;
+      fp_mask_slot_o[slot] = slot_live[slot] && r2_slot_q[slot].dst_class == RegFp;
+      mask_after_o[slot] = slot > branch_slot;
     end
   end
 

@@ -89,8 +89,11 @@ module ysmt_rename_dispatch
   logic [Width-1:0] map_write;
   logic [Width-1:0] int_busy;
   logic [Width-1:0] fp_busy;
-  logic [Width-1:0][NumCheckpoints-1:0] int_mask_set;
-  logic [Width-1:0][NumCheckpoints-1:0] fp_mask_set;
+  logic [Width-1:0] int_mask_slot;
+  logic [Width-1:0] fp_mask_slot;
+  logic [Width-1:0] mask_after;
+  logic [NumCheckpoints-1:0] mask_thread;
+  logic [NumCheckpoints-1:0] mask_new;
   preg_release_t [Width-1:0] squash_release;
   reg_class_e [Width-1:0] disp_class;
   areg_t [Width-1:0] disp_arch;
@@ -173,8 +176,11 @@ module ysmt_rename_dispatch
       .map_write_o     (map_write),
       .int_busy_o      (int_busy),
       .fp_busy_o       (fp_busy),
-      .int_mask_set_o  (int_mask_set),
-      .fp_mask_set_o   (fp_mask_set),
+      .int_mask_slot_o (int_mask_slot),
+      .fp_mask_slot_o  (fp_mask_slot),
+      .mask_after_o    (mask_after),
+      .mask_thread_o   (mask_thread),
+      .mask_new_o      (mask_new),
       .cp_alloc_o      (cp_alloc),
       .cp_alloc_seq_o  (cp_alloc_seq),
       .cp_alloc_map_o  (cp_alloc_map),
@@ -237,7 +243,10 @@ module ysmt_rename_dispatch
       .cand_any_next_o  (int_cand_any),
       .release_i        (release_list),
       .mask_preg_i      (disp_preg),
-      .mask_set_i       (int_mask_set),
+      .mask_slot_i      (int_mask_slot),
+      .mask_after_i     (mask_after),
+      .mask_thread_i    (mask_thread),
+      .mask_new_i       (mask_new),
       .mask_clear_i     (cp_clear),
       .restore_i        (restore_i),
       .thread_regs_o    (int_regs_o),
@@ -261,7 +270,10 @@ module ysmt_rename_dispatch
       .cand_any_next_o  (fp_cand_any),
       .release_i        (release_list),
       .mask_preg_i      (disp_preg),
-      .mask_set_i       (fp_mask_set),
+      .mask_slot_i      (fp_mask_slot),
+      .mask_after_i     (mask_after),
+      .mask_thread_i    (mask_thread),
+      .mask_new_i       (mask_new),
       .mask_clear_i     (cp_clear),
       .restore_i        (restore_i),
       .thread_regs_o    (fp_regs_o),

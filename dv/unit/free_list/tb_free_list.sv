@@ -27,6 +27,10 @@ module tb_free_list;
   preg_release_t [NumReleases-1:0] release_list;
   preg_t [Width-1:0] mask_preg;
   logic [Width-1:0][NumCheckpoints-1:0] mask_set;
+  logic [Width-1:0] mask_slot;
+  logic [Width-1:0] mask_after;
+  logic [NumCheckpoints-1:0] mask_thread;
+  logic [NumCheckpoints-1:0] mask_new;
   logic [NumCheckpoints-1:0] mask_clear;
   restore_t restore;
 
@@ -55,7 +59,10 @@ module tb_free_list;
       .cand_any_next_o  (cand_any_next),
       .release_i        (release_list),
       .mask_preg_i      (mask_preg),
-      .mask_set_i       (mask_set),
+      .mask_slot_i      (mask_slot),
+      .mask_after_i     (mask_after),
+      .mask_thread_i    (mask_thread),
+      .mask_new_i       (mask_new),
       .mask_clear_i     (mask_clear),
       .restore_i        (restore),
       .thread_regs_o    (thread_regs),
@@ -147,6 +154,10 @@ module tb_free_list;
     release_list = '0;
     mask_preg = '0;
     mask_set = '0;
+    mask_slot = '0;
+    mask_after = '0;
+    mask_thread = '0;
+    mask_new = '0;
     mask_clear = '0;
     restore = '0;
   endfunction
@@ -251,10 +262,14 @@ module tb_free_list;
       if (squash) begin
         released.push_back(pending_preg[index]);
       end else begin
-        mask_preg[index] = PregW'(pending_preg[index]);
+        mask_preg[index]  = PregW'(pending_preg[index]);
+        mask_slot[index]  = 1'b1;
+        mask_after[index] = index >= split;
         for (int cp = 0; cp < NumCheckpoints; cp++) begin
           mask_set[index][cp] = cp_live[cp] && cp_thread[cp] == pending_thread;
+          mask_thread[cp] = cp_live[cp] && cp_thread[cp] == pending_thread;
         end
+        if (new_cp >= 0) mask_new[new_cp] = 1'b1;
         if (new_cp >= 0 && index >= split) mask_set[index][new_cp] = 1'b1;
       end
     end
