@@ -56,7 +56,8 @@ register block.
    \                         ``ysmt_issue_stage``      Issue registers of the seven ports, flush
                                                        gating
    ``ysmt_regs``                                       APB registers and counters
-   ``ysmt_ram_1r1w``                                   Behavioral 1R1W RAM behind a wrapper
+   ``ysmt_ram_1r1w``                                   1R1W RAM, behavioural, or register-file
+                                                       macros in engine synthesis
    ========================  ========================  ==============================================
 
 Identity and ordering
@@ -162,6 +163,42 @@ Commit serves one thread per cycle and retires up to four entries. A
 committable head that has been passed over for three cycles wins the next
 commit. A mispredicted branch ends its commit group, and every flush sets a
 commit limit for its thread until recovery is complete.
+
+Timing
+------
+
+The engine runs on one clock at 320 MHz. The synthesis chapter gives the flow,
+the figures and what they leave out. The first table lists the changes made to
+reach or keep timing and size, and the second the paths that are not timed
+with their reason.
+
+.. table:: Timing and size changes
+
+   ======================  ==================================  ==================================================
+   Unit                    Change                              Reason
+   ======================  ==================================  ==================================================
+   ``ysmt_free_list``,     The allocation masks are set from   The per-slot form put four AND-OR terms on each
+   ``ysmt_rename``         two register vectors of the group   of the 6,144 mask bits. The integer free list
+                           (every register, and those after    drops from 76,801 to 71,010 cells at the same
+                           the branch) and two checkpoint      slack, with the same function.
+                           vectors (the thread's and the new
+                           one)
+   ``ysmt_ram_1r1w``       Arrays over 4,096 bits are          The checkpoint snapshots and the trace RAMs
+                           register-file macros in engine      would otherwise be 53,056 flops with their read
+                           synthesis                           multiplexers.
+   ======================  ==================================  ==================================================
+
+.. table:: Timing exceptions
+
+   ===============================  ========================================================
+   Path                             Reason
+   ===============================  ========================================================
+   From ``rst_ni``                  The asynchronous reset is unbuffered before placement, so
+                                    only data pins are timed. Reset recovery is checked after
+                                    placement.
+   Register-file macro pins         The macro libraries have one corner, which is used with
+                                    the slow-corner standard cells.
+   ===============================  ========================================================
 
 Unit chapters
 -------------
