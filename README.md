@@ -55,7 +55,7 @@ with one clock at 320 MHz.
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
 | `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue) and the top-level tests against the Spike commit logs | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
-| `make synth` | Synthesis and timing of single units on ASAP7 (pre-placement estimates) | no |
+| `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
 The test command is `make lint elab test`, which `.ci/run` calls after
 installing its packages. The machine must provide Verilator 5.052, Yosys with
@@ -101,8 +101,10 @@ are listed in `dv/tests/known_failures.list` and below.
   replayed counters read zero.
 - The fairness target with one missing thread and the replay target are not
   measured, because they need load misses, which need the replay unit.
-- Timing at 320 MHz has not been closed. `make synth` times single units before
-  placement only, and the full design has not been synthesized or laid out.
+- Timing at 320 MHz has not been closed. `make synth-engine` gives a worst
+  register-to-register slack of -2035 ps before placement, on the path from the
+  reorder-buffer head through commit and recovery to the row release
+  (doc/synthesis.rst). The design has not been laid out.
 - The coverage, formal and mutants targets do not exist yet.
 - When a thread's whole group is taken, its next micro-op is not visible, so a
   thread stays eligible only when every allowance has room. A lone thread
