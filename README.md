@@ -82,6 +82,7 @@ the verification plan and the design review table.
 | Replayed issues, 20% of loads missing | below 10% | not measured | |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
+| Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -2035 ps (reorder buffer row release) | `make synth-engine` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
