@@ -19,8 +19,12 @@ module ysmt_busy_table
     input logic  [Width-1:0] busy_valid_i,
     input preg_t [Width-1:0] busy_preg_i,
 
-    // Wakeup buses
-    input wakeup_t [NumWakeupBuses-1:0] wakeup_i,
+    // Wakeup buses and the load status applied this cycle
+    input wakeup_t       [NumWakeupBuses-1:0] wakeup_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the status and the bit of the applied load are used
+    input replay_apply_t                      replay_apply_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Source reads with same-cycle bypass
     input  preg_t   [NumReads-1:0] read_preg_i,
@@ -37,14 +41,32 @@ module ysmt_busy_table
 
   busy_entry_t [NumPregs-1:0] entry_q;
   busy_entry_t [NumPregs-1:0] entry_d;
+  busy_entry_t [NumPregs-1:0] entry_resolved;
+  poison_t clear_bit;
+  poison_t cancel_bit;
+
+  // Split the applied status into a clear and a cancel
+  assign clear_bit  = replay_apply_i.valid ? replay_apply_i.poison : '0;
+  assign cancel_bit = replay_apply_i.status != LoadHit ? clear_bit : '0;
+
+  // Clear the applied bit, or make its registers busy on a miss or conflict
+  always_comb begin
+    for (int preg = 0; preg < NumPregs; preg++) begin
+      entry_resolved[preg] = entry_q[preg];
+      entry_resolved[preg].poison = entry_q[preg].poison & ~clear_bit;
+      if (|(entry_q[preg].poison & cancel_bit)) begin
+        entry_resolved[preg] = '0;
+      end
+    end
+  end
 
   // Mark woken registers ready, dispatched ones busy
   always_comb begin
-    entry_d = entry_q;
+    entry_d = entry_resolved;
     for (int bus = 0; bus < NumWakeupBuses; bus++) begin
       if (wakeup_i[bus].valid && wakeup_i[bus].rclass == RegClass) begin
         entry_d[wakeup_i[bus].tag].ready  = 1'b1;
-        entry_d[wakeup_i[bus].tag].poison = wakeup_i[bus].poison;
+        entry_d[wakeup_i[bus].tag].poison = wakeup_i[bus].poison & ~clear_bit;
       end
     end
     for (int slot = 0; slot < Width; slot++) begin
@@ -63,16 +85,16 @@ module ysmt_busy_table
     end
   end
 
-  // Read with bypass from this cycle's buses
+  // Read with bypass from this cycle's buses and status
   always_comb begin
     for (int read = 0; read < NumReads; read++) begin
-      read_ready_o[read]  = entry_q[read_preg_i[read]].ready;
-      read_poison_o[read] = entry_q[read_preg_i[read]].poison;
+      read_ready_o[read]  = entry_resolved[read_preg_i[read]].ready;
+      read_poison_o[read] = entry_resolved[read_preg_i[read]].poison;
       for (int bus = 0; bus < NumWakeupBuses; bus++) begin
         if (wakeup_i[bus].valid && wakeup_i[bus].rclass == RegClass &&
             wakeup_i[bus].tag == read_preg_i[read]) begin
           read_ready_o[read]  = 1'b1;
-          read_poison_o[read] = wakeup_i[bus].poison;
+          read_poison_o[read] = wakeup_i[bus].poison & ~clear_bit;
         end
       end
     end
@@ -80,6 +102,9 @@ module ysmt_busy_table
 
   // Assertions
   for (genvar bus = 0; bus < NumWakeupBuses; bus++) begin : gen_bus_check
+    `YSMT_ASSERT(WakeupNotCancelled,
+                 wakeup_i[bus].valid && wakeup_i[bus].rclass == RegClass |->
+                 (wakeup_i[bus].poison & cancel_bit) == '0)
     `YSMT_ASSERT(WakeupInPool,
                  wakeup_i[bus].valid && wakeup_i[bus].rclass == RegClass |->
                  32'(wakeup_i[bus].tag) < NumPregs)

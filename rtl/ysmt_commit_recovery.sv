@@ -19,8 +19,12 @@ module ysmt_commit_recovery
     output logic         [NumThreads-1:0][ RobBankW-1:0] rob_tail_room_o,
     output thread_mask_t                                 thread_block_o,
 
-    // Completions
+    // Completions and applied load status
     input cpl_t [NumCplPorts-1:0] cpl_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Reserved for the miss throttle, which is not built yet
+    input replay_apply_t replay_apply_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Interrupts and thread control
     input  logic          [NumThreads-1:0] irq_i,

@@ -17,6 +17,7 @@ rtl/ysmt_select.sv
 rtl/ysmt_issue_queue.sv
 rtl/ysmt_wakeup.sv
 rtl/ysmt_issue_stage.sv
+rtl/ysmt_replay.sv
 rtl/ysmt_schedule.sv
 rtl/ysmt_regs.sv
 rtl/ysmt_engine.sv

@@ -80,6 +80,10 @@ module ysmt_engine
   logic [NumThreads-1:0][31:0] retired_count;
   logic [NumThreads-1:0][31:0] issued_count;
   logic [NumThreads-1:0][31:0] replayed_count;
+  logic [NumThreads-1:0] replay_throttled;
+  logic [15:0] replay_threshold;
+  logic [15:0] replay_decay;
+  replay_apply_t replay_apply;
 
   // Rename and dispatch
   ysmt_rename_dispatch u_rename_dispatch (
@@ -97,6 +101,7 @@ module ysmt_engine
       .queue_free_i    (queue_free),
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
+      .replay_apply_i  (replay_apply),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -120,6 +125,7 @@ module ysmt_engine
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
       .cpl_i           (cpl_i),
+      .replay_apply_i  (replay_apply),
       .irq_i           (irq_i),
       .trap_vector_i   (trap_vector_i),
       .thread_ctrl_i   (thread_ctrl),
@@ -144,13 +150,18 @@ module ysmt_engine
       .rob_alloc_i    (rob_alloc),
       .flush_i        (flush),
       .div_idle_i     (div_idle_i),
-      .cpl_i          (cpl_i),
-      .load_status_i  (load_status_i),
-      .issue_o        (issue_o),
-      .wakeup_o       (wakeup),
-      .queue_free_o   (queue_free),
-      .alu_port_load_o(alu_port_load),
-      .queue_count_o  (queue_count)
+      .cpl_i             (cpl_i),
+      .load_status_i     (load_status_i),
+      .replay_threshold_i(replay_threshold),
+      .replay_decay_i    (replay_decay),
+      .issue_o           (issue_o),
+      .wakeup_o          (wakeup),
+      .queue_free_o      (queue_free),
+      .alu_port_load_o   (alu_port_load),
+      .queue_count_o     (queue_count),
+      .replay_apply_o    (replay_apply),
+      .replayed_count_o  (replayed_count),
+      .replay_throttled_o(replay_throttled)
   );
 
   // Registers and counters
@@ -167,11 +178,13 @@ module ysmt_engine
       .apb_pslverr_o   (apb_pslverr_o),
       .retire_i        (retire_o),
       .issue_i         (issue_o),
-      .thread_state_i  (thread_state),
-      .thread_ctrl_o   (thread_ctrl),
-      .retired_count_o (retired_count),
-      .issued_count_o  (issued_count),
-      .replayed_count_o(replayed_count)
+      .thread_state_i    (thread_state),
+      .replayed_count_i  (replayed_count),
+      .thread_ctrl_o     (thread_ctrl),
+      .retired_count_o   (retired_count),
+      .issued_count_o    (issued_count),
+      .replay_threshold_o(replay_threshold),
+      .replay_decay_o    (replay_decay)
   );
 
   assign flush_o = flush;
@@ -190,7 +203,7 @@ module ysmt_engine
       status_o[thread].retired   = retired_count[thread];
       status_o[thread].issued    = issued_count[thread];
       status_o[thread].replayed  = replayed_count[thread];
-      status_o[thread].replay_throttled = 1'b0;
+      status_o[thread].replay_throttled = replay_throttled[thread];
       status_o[thread].miss_throttled = 1'b0;
     end
   end

@@ -22,6 +22,12 @@ module ysmt_issue_queue
     input logic    [    NumThreads-1:0] div_idle_i,
     input poison_t [    NumThreads-1:0] poison_mask_i,
 
+    // Load status applied in S+5
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Loads are found by thread and sequence number, so the ROB index is not used
+    input replay_apply_t replay_apply_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Selected micro-ops and their fixed-latency wakeups
     output issue_t  [NumPorts-1:0] select_o,
     output wakeup_t [NumPorts-1:0] wake_o,
@@ -37,6 +43,7 @@ module ysmt_issue_queue
   localparam bit HasPc = (Queue == QueueIq0);
   localparam bit HasSqIdx = (Queue == QueueMq);
   localparam bit HasDivide = (Queue == QueueIq1);
+  localparam bit HasLoad = (Queue == QueueMq);
   localparam int unsigned SlotW = $clog2(Width);
 
   typedef struct packed {
@@ -64,6 +71,8 @@ module ysmt_issue_queue
   logic [Entries-1:0] divide_d;
   logic [Entries-1:0] fixed_q;
   logic [Entries-1:0] fixed_d;
+  logic [Entries-1:0] load_q;
+  logic [Entries-1:0] load_d;
   logic [Entries-1:0] ready1_q;
   logic [Entries-1:0] ready1_d;
   logic [Entries-1:0] ready2_q;
@@ -100,6 +109,8 @@ module ysmt_issue_queue
   entry_t [Entries-1:0] write_entry;
   logic [Entries-1:0] write_ready1;
   logic [Entries-1:0] write_ready2;
+  poison_t [Entries-1:0] write_poison1;
+  poison_t [Entries-1:0] write_poison2;
   logic [Entries-1:0] write_second;
 
   // Select and release
@@ -111,8 +122,15 @@ module ysmt_issue_queue
   logic [NumPorts-1:0][Entries-1:0] grant;
   logic [Entries-1:0] granted;
   logic [Entries-1:0] kill;
-  logic [Entries-1:0] held;
   logic [Entries-1:0] release_entry;
+  poison_t clear_bit;
+  poison_t cancel_bit;
+  logic [Entries-1:0] cancel1;
+  logic [Entries-1:0] cancel2;
+  logic [Entries-1:0] entry_cancel;
+  logic [Entries-1:0] apply_match;
+  logic [Entries-1:0] load_done;
+  logic [Entries-1:0] load_retry;
   logic [Entries-1:0] keep;
   logic [QueueCountW-1:0] free_q;
   logic [QueueCountW-1:0] free_d;
@@ -184,6 +202,8 @@ module ysmt_issue_queue
       write_entry[entry] = '0;
       write_ready1[entry] = 1'b0;
       write_ready2[entry] = 1'b0;
+      write_poison1[entry] = '0;
+      write_poison2[entry] = '0;
       write_second[entry] = 1'b0;
       for (int slot = 0; slot < Width; slot++) begin
         if (slot_target[slot][entry]) begin
@@ -194,14 +214,30 @@ module ysmt_issue_queue
                              || dispatch_i.slot[slot].src1_class == RegNone;
           write_ready2[entry] = dispatch_i.slot[slot].src2_ready
                              || dispatch_i.slot[slot].src2_class == RegNone;
+          write_poison1[entry] = dispatch_i.slot[slot].src1_poison;
+          write_poison2[entry] = dispatch_i.slot[slot].src2_poison;
           write_second[entry] = slot_second[slot];
         end
       end
     end
   end
 
+  // Split the applied status into a clear and a cancel
+  // A hit clears its bit, a miss or conflict also sends every source with it back to busy.
+  assign clear_bit  = replay_apply_i.valid ? replay_apply_i.poison : '0;
+  assign cancel_bit = replay_apply_i.status != LoadHit ? clear_bit : '0;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      cancel1[entry] = |(poison1_q[entry] & cancel_bit);
+      cancel2[entry] = |(poison2_q[entry] & cancel_bit);
+      entry_cancel[entry] = valid_q[entry] && (cancel1[entry] || cancel2[entry]);
+    end
+  end
+
   // Wake sources on tag matches
-  // Rename already folds this cycle's buses into the ready bits of dispatched sources.
+  // Rename already folds this cycle's buses and status into the dispatched sources. No
+  // bus carries a cancelled bit, so the cancel only needs the registered poison.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       logic hit1;
@@ -225,15 +261,17 @@ module ysmt_issue_queue
         end
       end
       if (write[entry]) begin
-        ready1_d[entry]  = write_ready1[entry];
-        ready2_d[entry]  = write_ready2[entry];
-        poison1_d[entry] = '0;
-        poison2_d[entry] = '0;
+        ready1_d[entry]  = write_ready1[entry] && !(|(write_poison1[entry] & cancel_bit));
+        ready2_d[entry]  = write_ready2[entry] && !(|(write_poison2[entry] & cancel_bit));
+        poison1_d[entry] = ready1_d[entry] ? write_poison1[entry] & ~clear_bit : '0;
+        poison2_d[entry] = ready2_d[entry] ? write_poison2[entry] & ~clear_bit : '0;
       end else begin
-        ready1_d[entry]  = ready1_q[entry] || hit1;
-        ready2_d[entry]  = ready2_q[entry] || hit2;
-        poison1_d[entry] = ready1_q[entry] ? poison1_q[entry] : bus_poison1;
-        poison2_d[entry] = ready2_q[entry] ? poison2_q[entry] : bus_poison2;
+        ready1_d[entry]  = (ready1_q[entry] && !cancel1[entry]) || hit1;
+        ready2_d[entry]  = (ready2_q[entry] && !cancel2[entry]) || hit2;
+        poison1_d[entry] = (ready1_q[entry] && !cancel1[entry] ? poison1_q[entry] : bus_poison1)
+                         & ~clear_bit;
+        poison2_d[entry] = (ready2_q[entry] && !cancel2[entry] ? poison2_q[entry] : bus_poison2)
+                         & ~clear_bit;
       end
     end
   end
@@ -339,7 +377,7 @@ module ysmt_issue_queue
       wake_o[port].tag = select_o[port].uop.dst;
       wake_o[port].thread = select_o[port].uop.thread;
       wake_o[port].seq = select_o[port].uop.seq;
-      wake_o[port].poison = poison;
+      wake_o[port].poison = poison & ~clear_bit;
     end
   end
 
@@ -352,20 +390,29 @@ module ysmt_issue_queue
     end
   end
 
+  // Match the applied status against the loads held in MQ
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      apply_match[entry] = HasLoad && replay_apply_i.valid && valid_q[entry] && issued_q[entry]
+                        && load_q[entry] && thread_q[entry][replay_apply_i.thread]
+                        && entry_q[entry].seq == replay_apply_i.seq;
+      load_done[entry] = apply_match[entry] && replay_apply_i.status != LoadConflict;
+      load_retry[entry] = apply_match[entry] && replay_apply_i.status == LoadConflict;
+    end
+  end
+
   // Release issued entries
-  // An issued entry that still carries poison stays until its loads resolve.
+  // Other micro-ops leave at the end of S+1 unless their bit is cancelled then, which
+  // returns them to waiting. A load stays until its status is applied in S+5.
   always_comb begin
     granted = '0;
     for (int port = 0; port < NumPorts; port++) begin
       granted |= grant[port];
     end
-    for (int entry = 0; entry < Entries; entry++) begin
-      held[entry] = |entry_poison[entry];
-    end
-    release_entry = issued_q & ~held;
+    release_entry = issued_q & ~entry_cancel & (~load_q | load_done);
     keep = valid_q & ~release_entry & ~kill;
     valid_d = keep | write;
-    issued_d = keep & (issued_q | granted);
+    issued_d = keep & (issued_q | granted) & ~entry_cancel & ~load_retry;
   end
 
   // Update static entry fields
@@ -376,6 +423,8 @@ module ysmt_issue_queue
       fixed_d[entry] = write[entry] ? write_entry[entry].dst_class != RegNone
                                       && write_entry[entry].uop_class != UopDiv
                                     : fixed_q[entry];
+      load_d[entry] = write[entry] ? HasLoad && write_entry[entry].uop_class == UopLoad
+                                   : load_q[entry];
       thread_d[entry] = thread_q[entry];
       if (write[entry]) begin
         thread_d[entry] = '0;
@@ -424,6 +473,7 @@ module ysmt_issue_queue
       second_q <= '0;
       divide_q <= '0;
       fixed_q <= '0;
+      load_q <= '0;
       ready1_q <= '0;
       ready2_q <= '0;
       poison1_q <= '0;
@@ -440,6 +490,7 @@ module ysmt_issue_queue
       second_q <= second_d;
       divide_q <= divide_d;
       fixed_q <= fixed_d;
+      load_q <= load_d;
       ready1_q <= ready1_d;
       ready2_q <= ready2_d;
       poison1_q <= poison1_d;
@@ -506,12 +557,23 @@ module ysmt_issue_queue
     if (!rst_ni) begin
       granted_once_q <= '0;
     end else begin
-      granted_once_q <= (granted_once_q | granted) & ~write;
+      granted_once_q <= (granted_once_q | granted) & ~write & ~entry_cancel & ~load_retry;
     end
   end
 
-  `YSMT_ASSERT(IssueOncePerWrite, (granted & granted_once_q) == '0)
+  `YSMT_ASSERT(IssueOnceUntilCancel, (granted & granted_once_q) == '0)
 `endif
+
+  // A bit taken by the load bus has no carrier left in the queue
+  for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry_checks
+    `YSMT_ASSERT(PoisonBitFree,
+                 wakeup_i[BusLoad].valid && valid_q[entry] |->
+                 ((poison1_q[entry] | poison2_q[entry]) & wakeup_i[BusLoad].poison) == '0)
+  end
+
+  if (HasLoad) begin : gen_load_checks
+    `YSMT_ASSERT(StatusHasHeldLoad, replay_apply_i.valid |-> $onehot(apply_match))
+  end
 
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
     `YSMT_ASSERT(GrantWasReady, (grant[port] & ~request[port]) == '0)

@@ -21,10 +21,13 @@ module ysmt_regs
     input issue_t        [ NumIssuePorts-1:0] issue_i,
     input thread_state_e [    NumThreads-1:0] thread_state_i,
 
+    input logic [NumThreads-1:0][31:0] replayed_count_i,
+
     output thread_ctrl_t [NumThreads-1:0]       thread_ctrl_o,
     output logic         [NumThreads-1:0][31:0] retired_count_o,
     output logic         [NumThreads-1:0][31:0] issued_count_o,
-    output logic         [NumThreads-1:0][31:0] replayed_count_o
+    output logic         [          15:0]       replay_threshold_o,
+    output logic         [          15:0]       replay_decay_o
 );
 
   localparam logic [31:0] IdValue = 32'h5953_4D54;
@@ -98,7 +101,10 @@ module ysmt_regs
           read_data   = issued_q[thread_sel];
           write_error = 1'b1;
         end
-        ThreadReplayed: write_error = 1'b1;
+        ThreadReplayed: begin
+          read_data   = replayed_count_i[thread_sel];
+          write_error = 1'b1;
+        end
         default: address_error = 1'b1;
       endcase
     end else begin
@@ -207,7 +213,8 @@ module ysmt_regs
 
   assign retired_count_o  = retired_q;
   assign issued_count_o   = issued_q;
-  assign replayed_count_o = '0;
+  assign replay_threshold_o = replay_threshold_q;
+  assign replay_decay_o = replay_decay_q;
 
   `YSMT_ASSERT(ApbEnableWithSelect, apb_penable_i |-> apb_psel_i)
   `YSMT_ASSERT(ApbSetupThenAccess, (apb_psel_i && !apb_penable_i) |=> apb_psel_i && apb_penable_i)

@@ -30,9 +30,11 @@ module ysmt_rename
     input preg_t [NumThreads-1:0][NumArchRegs-1:0] fp_map_i,
 
     // Busy-table reads of the R2 sources
-    output preg_t [NumSources-1:0] src_preg_o,
-    input  logic  [NumSources-1:0] int_ready_i,
-    input  logic  [NumSources-1:0] fp_ready_i,
+    output preg_t   [NumSources-1:0] src_preg_o,
+    input  logic    [NumSources-1:0] int_ready_i,
+    input  logic    [NumSources-1:0] fp_ready_i,
+    input  poison_t [NumSources-1:0] int_poison_i,
+    input  poison_t [NumSources-1:0] fp_poison_i,
 
     // Checkpoints, store indices, ROB positions and flushes
     input logic                              cp_free_valid_i,
@@ -246,6 +248,18 @@ module ysmt_rename
     return ready && !local_value;
   endfunction
 
+  // Poison of a ready source, none for a source written in the same group
+  function automatic poison_t source_poison(reg_class_e rclass, logic local_value,
+                                            poison_t int_poison, poison_t fp_poison);
+    poison_t poison;
+    unique case (rclass)
+      RegInt:  poison = int_poison;
+      RegFp:   poison = fp_poison;
+      default: poison = '0;
+    endcase
+    return local_value ? '0 : poison;
+  endfunction
+
   // Find the branch slot and take a checkpoint for it
   logic [Width-1:0] branch_slots;
   logic has_branch;
@@ -340,7 +354,12 @@ module ysmt_rename
         int_ready_i[2*slot],
         fp_ready_i[2*slot]
       );
-      dispatch_o.slot[slot].src1_poison = '0;
+      dispatch_o.slot[slot].src1_poison = source_poison(
+        r2_slot_q[slot].uop.src1_class,
+        r2_slot_q[slot].src1_local,
+        int_poison_i[2*slot],
+        fp_poison_i[2*slot]
+      );
       dispatch_o.slot[slot].src2_class = r2_slot_q[slot].uop.src2_class;
       dispatch_o.slot[slot].src2 = r2_slot_q[slot].src2;
       dispatch_o.slot[slot].src2_ready = source_ready(
@@ -349,7 +368,12 @@ module ysmt_rename
         int_ready_i[2*slot+1],
         fp_ready_i[2*slot+1]
       );
-      dispatch_o.slot[slot].src2_poison = '0;
+      dispatch_o.slot[slot].src2_poison = source_poison(
+        r2_slot_q[slot].uop.src2_class,
+        r2_slot_q[slot].src2_local,
+        int_poison_i[2*slot+1],
+        fp_poison_i[2*slot+1]
+      );
       dispatch_o.slot[slot].has_cp = take_cp && slot == branch_slot;
       dispatch_o.slot[slot].cp_id = cp_free_id_i;
       dispatch_o.slot[slot].sq_idx = sq_idx;

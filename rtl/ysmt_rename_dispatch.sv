@@ -28,6 +28,7 @@ module ysmt_rename_dispatch
     input logic    [     NumQueues-1:0][QueueCountW-1:0] queue_free_i,
     input logic    [               2:0][QueueCountW-1:0] alu_port_load_i,
     input wakeup_t [NumWakeupBuses-1:0]                  wakeup_i,
+    input replay_apply_t                                 replay_apply_i,
 
     // Recovery and commit
     input flush_t        [NumThreads-1:0] flush_i,
@@ -79,11 +80,8 @@ module ysmt_rename_dispatch
   preg_t [NumSources-1:0] src_preg;
   logic [NumSources-1:0] int_ready;
   logic [NumSources-1:0] fp_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Source poison has no field in the dispatched micro-op until replay is added
   poison_t [NumSources-1:0] int_poison;
   poison_t [NumSources-1:0] fp_poison;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Dispatch writes
   logic [Width-1:0] map_write;
@@ -161,6 +159,8 @@ module ysmt_rename_dispatch
       .src_preg_o      (src_preg),
       .int_ready_i     (int_ready),
       .fp_ready_i      (fp_ready),
+      .int_poison_i    (int_poison),
+      .fp_poison_i     (fp_poison),
       .cp_free_valid_i (cp_free_valid),
       .cp_free_id_i    (cp_free_id),
       .cp_thread_full_i(cp_thread_full),
@@ -278,7 +278,8 @@ module ysmt_rename_dispatch
       .rst_ni       (rst_ni),
       .busy_valid_i (int_busy),
       .busy_preg_i  (disp_preg),
-      .wakeup_i     (wakeup_i),
+      .wakeup_i      (wakeup_i),
+      .replay_apply_i(replay_apply_i),
       .read_preg_i  (src_preg),
       .read_ready_o (int_ready),
       .read_poison_o(int_poison)
@@ -293,7 +294,8 @@ module ysmt_rename_dispatch
       .rst_ni       (rst_ni),
       .busy_valid_i (fp_busy),
       .busy_preg_i  (disp_preg),
-      .wakeup_i     (wakeup_i),
+      .wakeup_i      (wakeup_i),
+      .replay_apply_i(replay_apply_i),
       .read_preg_i  (src_preg),
       .read_ready_o (fp_ready),
       .read_poison_o(fp_poison)

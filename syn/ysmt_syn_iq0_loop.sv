@@ -19,6 +19,7 @@ module ysmt_syn_iq0_loop
     input flush_t  [NumThreads-1:0] flush_i,
     input logic    [NumThreads-1:0] div_idle_i,
     input poison_t [NumThreads-1:0] poison_mask_i,
+    input replay_apply_t             replay_apply_i,
 
     // Selected micro-ops and their wakeups
     output issue_t  [1:0] select_o,
@@ -56,6 +57,7 @@ module ysmt_syn_iq0_loop
       .flush_i       (flush_i),
       .div_idle_i    (div_idle_i),
       .poison_mask_i (poison_mask_i),
+      .replay_apply_i(replay_apply_i),
       .select_o      (select_o),
       .wake_o        (wake_o),
       .port_load_o   (port_load_o),
