@@ -324,7 +324,9 @@ of T raises the level of T by one, saturating at 65,535. T also has an issue
 counter that adds the micro-ops T presents on the ports in each cycle. When
 the counter reaches ``REPLAY_DECAY`` (one when the register holds zero),
 ``REPLAY_DECAY`` is subtracted from it and the level drops by one unless it is
-zero, at most once per cycle. T is replay-throttled in cycle c+1 when its
+zero, at most once per cycle. In a cycle with both a drop and replayed issues,
+the drop is taken first, so a level of zero still rises by the replayed
+issues. T is replay-throttled in cycle c+1 when its
 level at the end of c is above ``REPLAY_THRESHOLD``. While T is throttled,
 select masks every entry of T that carries a live poison bit (replay model
 chapter, rule 12), so nothing of T is dropped on a miss, and the dependents of

@@ -211,6 +211,33 @@ must state. With them, both models pass.
    and counts one replayed issue. A micro-op issued before the throttle was
    set is treated as in any thread.
 
+Where the rules are built
+-------------------------
+
+.. table:: Units that carry each rule
+
+   =====  ==========================================================================
+   Rule   Built in
+   =====  ==========================================================================
+   1      ``ysmt_replay`` counts cycles with a rotating one-hot register, and
+          ``ysmt_wakeup`` puts the bit of the cycle on the LD bus
+   2, 3   ``ysmt_issue_queue`` and ``ysmt_busy_table`` clear or cancel the applied
+          bit after the buses of the cycle are taken, ``ysmt_issue_stage`` lowers
+          the port valid, ``ysmt_wakeup`` drops the FP bus and the first stage of
+          the MUL and LD delay lines, and ``ysmt_replay`` drives the poison mask
+   4      ``ysmt_busy_table`` reads through the buses and the applied status
+   5, 6   ``ysmt_issue_queue`` returns cancelled issued entries to waiting and
+          holds a load until its status, matched by thread and sequence number
+   7      ``ysmt_wakeup`` resolves the applied bit in S+1 and clears the rest
+   8, 9   ``ysmt_replay`` drops the records of killed loads in S+2 to S+4 and the
+          applied status in S+5, and records only loads whose port valid is high
+   10     Every queue, issue register and delay line drops killed micro-ops at
+          the end of the flush cycle
+   11     The REFILL wakeup of c+1 reaches a register that the miss made busy in
+          S+5, so a refill in S+5 is taken
+   12     ``ysmt_replay`` sets every mask bit of a throttled thread
+   =====  ==========================================================================
+
 Directed tests
 --------------
 

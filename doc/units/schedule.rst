@@ -5,8 +5,8 @@ The schedule cluster (``ysmt_schedule``) holds dispatched micro-ops until their
 sources are ready, picks one micro-op per issue port per cycle, presents it on
 ``issue_o`` in the following cycle and drives the eight wakeup buses. It is built
 from four instances of one issue queue (``ysmt_issue_queue``, with a select block
-``ysmt_select`` per port), the wakeup bus unit (``ysmt_wakeup``) and the issue
-registers (``ysmt_issue_stage``).
+``ysmt_select`` per port), the wakeup bus unit (``ysmt_wakeup``), the issue
+registers (``ysmt_issue_stage``) and the replay unit (``ysmt_replay``).
 
 Queues
 ------
@@ -28,8 +28,9 @@ of class ``RegNone`` is ready when it is written.
 A queue takes up to four writes per cycle, one for every dispatch slot whose port
 belongs to it. The slots are written into the lowest free entries in slot order.
 The sequence number and ROB index come from ``rob_alloc_i``. Rename already
-folds the wakeup buses of the dispatch cycle into the source ready bits, so the
-queue does not compare new entries against the buses.
+folds the wakeup buses and the applied load status of the dispatch cycle into
+the source ready and poison bits, so the queue does not compare new entries
+against the buses.
 
 Select
 ------
@@ -38,8 +39,9 @@ Each port selects independently in cycle S, from the registered state of its que
 and ``div_idle_i``. The rules are:
 
 1. An entry requests the port when it is valid, bound to the port, not yet
-   issued and has both sources ready. A divide also needs ``div_idle_i`` of its
-   thread high and no divide of its thread issued in the previous cycle.
+   issued, has both sources ready and carries no poison bit that the poison mask
+   of its thread covers. A divide also needs ``div_idle_i`` of its thread high
+   and no divide of its thread issued in the previous cycle.
 2. For each thread, the oldest requesting entry is its candidate. An age matrix
    orders the entries of one thread. New entries are younger than every entry of
    their thread, and earlier slots of a group are older than later ones.
@@ -73,8 +75,12 @@ Index  Bus     Producer                                   Driven in
 
 Only a producer with a destination drives a bus, so stores and most branches
 drive none. A dependent of an ALU micro-op selected in S can be selected in S+1,
-so dependent ALU micro-ops issue back to back. The poison
-field of every bus is zero until the replay unit exists.
+so dependent ALU micro-ops issue back to back.
+
+A source woken by a bus takes the bus's poison bits. The ALU buses carry the
+poison of the granted entry, the FP bus the bits its issue register still
+holds, and the LD bus only the load's own bit. The MUL, DIV and REFILL buses
+carry none.
 
 Issue timing
 ------------
@@ -88,10 +94,12 @@ End S+1   The entry is freed
 S+2       The freed entry is counted in ``queue_free_o``
 ========  ======================================================================
 
-An issued entry that carries poison bits is kept instead of being freed. This
-only happens once the replay unit sets poison. The replay unit can also mask
-entries from select with a poison mask per thread (``poison_mask_i``), which is
-tied to zero in this cluster.
+Two kinds of issued entry are not freed at the end of S+1. An entry whose
+micro-op carries the bit of a miss or conflict applied in S+1 returns to waiting,
+because its port valid is lowered and the source with the bit is busy again. A
+load in MQ is kept, issued, until its status is applied in S+5. A hit or a miss
+frees it then, and a conflict returns it to ready, so it can be selected again
+from S+6.
 
 Flushes
 -------
@@ -126,6 +134,56 @@ Output                   Value
                          granted (index by ``port_e``: ALU0, ALU/BR, ALU1)
 ``queue_count_o[t][q]``  Valid entries of thread t in queue q
 =======================  ======================================================
+
+Replay
+------
+
+The LD bus assumes that every load hits. The replay unit corrects the
+speculation when the LSU reports a miss or a bank conflict on
+``load_status_i`` in S+4. It keeps a record of every load that is presented on
+the LD port, with thread, sequence number, ROB index and poison bit, from S+1 to
+S+4. A record is dropped when a flush kills its load. In S+4 the record is
+checked against the status, and the status of a live load is registered and
+applied in S+5 (``replay_apply_o``), unless a flush of that cycle kills the load.
+
+The poison bit of a load is ``W mod 3``, where W = S+3 is the cycle of its LD bus
+and the count starts at 0 in the first cycle after reset. Three bits are
+enough, because a bit is live from W until its status is applied in W+2.
+
+.. table:: Effect of an applied status with bit k
+
+   ========================  =============================  =================================
+   State                     ``LoadHit``                    ``LoadMiss``, ``LoadConflict``
+   ========================  =============================  =================================
+   Queue sources             Bit k is cleared               Sources with bit k become busy,
+                                                            with their poison cleared
+   Busy tables               Bit k is cleared               Registers with bit k become busy,
+                                                            with their poison cleared
+   Select                    No change                      Every entry with bit k is masked
+   Issue registers (S+1)     Bit k is cleared               A micro-op with bit k is dropped
+   The load's MQ entry       Freed                          Freed on a miss, ready again on a
+                                                            conflict
+   ========================  =============================  =================================
+
+The clear and the cancel also apply to the values written at the end of the
+same cycle: the sources woken by a bus of that cycle, the sources written by
+dispatch and the issue registers written by select. Poison is carried by the
+issue registers and by the first stage of the MUL and LD delay lines, and only
+the bit applied in S+1, so a micro-op dropped in S+1 also drops its delayed
+wakeup and never drives its FP bus. A load that misses leaves MQ and wakes its
+dependents with its REFILL completion.
+
+A dropped micro-op counts as one replayed issue of its thread, and so does every
+applied conflict. The counts are read in ``THREAD_REPLAYED`` and in
+``status_o.replayed``. They also raise the thread's replay level, which sets
+the replay throttle as the interface chapter describes.
+
+The poison mask of thread T is all ones while T is throttled, which keeps
+every entry of T with a live bit from select, and it has bit k in every thread
+while a miss or conflict with bit k is applied. The mask is formed from
+registers only, so it does not lengthen the select loop. It does not wait for
+the flush check of the applied load, which is harmless because only that
+load's cone carries its bit, and the same flush kills the cone.
 
 Timing
 ------
@@ -164,6 +222,7 @@ Every run ends with a line ``N passed, N failed``. The queue tests count one tes
 per named seed (1, 7, 42, 4242 and 20261220) and queue, and the cluster test one
 per directed case.
 
-The poison bits, the poison mask and the holding of poisoned entries are wired
-but not exercised, because every bus carries zero poison until the replay unit
-exists.
+The queue test drives no load status, so it does not exercise the poison bits,
+the poison mask or the MQ entries held until their status. Replay is exercised
+by the top-level tests ``replay_*`` and the random tests with misses and
+conflicts.
