@@ -22,6 +22,9 @@ module ysmt_tb_top;
   localparam logic [11:0] OffsetRetired = 12'h010;
   localparam logic [11:0] OffsetIssued = 12'h014;
   localparam int unsigned ThreadStride = 32;
+  localparam logic [11:0] AddrReplayThreshold = 12'h00C;
+  localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] OffsetReplayed = 12'h018;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -105,6 +108,16 @@ module ysmt_tb_top;
   bit                                             irq_return_seen;
   xlen_t                                          irq_pc;
   longint                                         irq_retired_after;
+
+  // Replay settings and counts read at the end
+  bit                                             replay_write;
+  int unsigned                                    replay_threshold;
+  int unsigned                                    replay_decay;
+  bit                                             replay_counts_read;
+  longint                                         replay_issued_total;
+  longint                                         replay_replayed_total;
+  logic           [              31:0]            replay_threshold_read;
+  logic           [              31:0]            replay_decay_read;
 
   // Run state
   longint                                         cycle;
@@ -271,6 +284,12 @@ module ysmt_tb_top;
     if (!$value$plusargs("irq_at=%d", irq_at)) irq_at = 0;
     if (!$value$plusargs("hold_mask=%h", hold_mask)) hold_mask = '0;
     if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
+    replay_write = 0;
+    if ($value$plusargs("replay_threshold=%d", replay_threshold)) replay_write = 1;
+    else replay_threshold = 24;
+    if ($value$plusargs("replay_decay=%d", replay_decay)) replay_write = 1;
+    else replay_decay = 16;
+    replay_counts_read = 0;
   end
 
   // Count cycles and retirements
@@ -385,6 +404,96 @@ module ysmt_tb_top;
                 error,
                 status[t].issued
                 ));
+      end
+    end
+    replay_read_counters();
+  endtask
+
+  // Write the replay throttle registers named on the command line
+  task automatic replay_write_throttle();
+    logic [31:0] value;
+    logic error;
+    if (!replay_write) return;
+    $display("[%0d] %s: REPLAY_THRESHOLD %0d, REPLAY_DECAY %0d", cycle, test_name,
+             replay_threshold, replay_decay);
+    apb_access(1'b1, AddrReplayThreshold, replay_threshold, value, error);
+    if (error) tb_fail("REPLAY_THRESHOLD write answered with an error");
+    apb_access(1'b1, AddrReplayDecay, replay_decay, value, error);
+    if (error) tb_fail("REPLAY_DECAY write answered with an error");
+    apb_access(1'b0, AddrReplayThreshold, '0, value, error);
+    if (error || value != replay_threshold) tb_fail($sformatf("REPLAY_THRESHOLD reads %0d", value));
+    apb_access(1'b0, AddrReplayDecay, '0, value, error);
+    if (error || value != replay_decay) tb_fail($sformatf("REPLAY_DECAY reads %0d", value));
+  endtask
+
+  // Read the replayed counters and the throttle registers after the drain
+  task automatic replay_read_counters();
+    logic [31:0] value;
+    logic error;
+    replay_issued_total = 0;
+    replay_replayed_total = 0;
+    apb_access(1'b0, AddrReplayThreshold, '0, replay_threshold_read, error);
+    if (error) tb_fail("REPLAY_THRESHOLD read answered with an error");
+    apb_access(1'b0, AddrReplayDecay, '0, replay_decay_read, error);
+    if (error) tb_fail("REPLAY_DECAY read answered with an error");
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!active[t]) continue;
+      apb_access(1'b0, AddrThreadBase + 12'(ThreadStride * t) + OffsetReplayed, '0, value, error);
+      if (error || value != status[t].replayed) begin
+        tb_fail($sformatf(
+                "THREAD_REPLAYED(%0d) reads %0d error %0d, status shows %0d",
+                t,
+                value,
+                error,
+                status[t].replayed
+                ));
+      end
+      $display("[%0d] %s: thread %0d issued %0d, replayed %0d", cycle, test_name, t,
+               status[t].issued, value);
+      replay_issued_total += longint'(status[t].issued);
+      replay_replayed_total += longint'(value);
+    end
+    replay_counts_read = 1;
+  endtask
+
+  // Replay rate, throttle cover and storm cover named on the command line
+  task automatic replay_end_checks();
+    int rate_max_pct;
+    int two_apart;
+    int storm_thread;
+    if ($value$plusargs("replay_rate_max_pct=%d", rate_max_pct)) begin
+      real rate;
+      if (!replay_counts_read || replay_issued_total == 0) begin
+        tb_fail("replay rate not measured: the counters were not read after a drain");
+      end else begin
+        rate = 100.0 * real'(replay_replayed_total) / real'(replay_issued_total);
+        $display("MEASURE replayed issues: %0d of %0d issues over threads %b, %0.2f%% (target below %0d%%), REPLAY_THRESHOLD %0d, REPLAY_DECAY %0d",
+                 replay_replayed_total, replay_issued_total, active, rate, rate_max_pct,
+                 replay_threshold_read, replay_decay_read);
+        if (rate >= real'(rate_max_pct))
+          tb_fail($sformatf("replayed issues %0.2f%% of all issues, target below %0d%%", rate,
+                            rate_max_pct));
+      end
+    end
+    if ($value$plusargs("expect_two_apart=%d", two_apart)) begin
+      longint seen;
+      seen = u_tlm.replay_two_apart[LoadHit] + u_tlm.replay_two_apart[LoadMiss] +
+          u_tlm.replay_two_apart[LoadConflict];
+      if (seen < two_apart) begin
+        tb_fail($sformatf(
+                "%0d throttled loads followed by another thread's load two cycles later, expected %0d",
+                seen, two_apart));
+      end
+    end
+    if ($value$plusargs("replay_storm_thread=%d", storm_thread)) begin
+      longint events;
+      events = u_tlm.replay_misses[storm_thread] + u_tlm.replay_conflicts[storm_thread];
+      $display("MEASURE replay storm: thread %0d had %0d misses and conflicts applied, other threads waited at most %0d cycles in %0d samples (bound %0d)",
+               storm_thread, events, u_tlm.storm_max_wait, u_tlm.storm_samples,
+               u_tlm.ProgressBound);
+      if (events < 100 || u_tlm.storm_samples < 100) begin
+        tb_fail($sformatf("replay storm too small: %0d events, %0d progress samples", events,
+                          u_tlm.storm_samples));
       end
     end
   endtask
@@ -533,6 +642,7 @@ module ysmt_tb_top;
     bit pass;
     u_tlm.report();
     u_measure.report();
+    replay_end_checks();
     check_control_end();
     $display(
         "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d compare errors, %0d testbench errors, %0d measurement errors",
@@ -575,6 +685,7 @@ module ysmt_tb_top;
     @(negedge clk);
     apply_reset(5);
     if (apb_after_reset) check_apb_after_reset();
+    replay_write_throttle();
 
     // Reset once more in mid-traffic
     if (reset_at != 0) begin

@@ -304,6 +304,7 @@ module ysmt_tlm
       end
     end
     for (int d = 0; d <= LoadStatusDelay; d++) load_expect[d].valid = 0;
+    replay_reset();
     rf_read_prev = '0;
     rf_data_prev = '0;
   endfunction
@@ -491,6 +492,7 @@ module ysmt_tlm
       entries[load_status_i.thread][load_status_i.seq].status_seen = 1;
       entries[load_status_i.thread][load_status_i.seq].last_status = load_status_i.status;
     end
+    replay_status_seen();
   endfunction
 
   // Check the retire slots against the oldest micro-ops and the reads of C+1
@@ -1176,9 +1178,8 @@ module ysmt_tlm
         measure_progress(t, uop.seq);
         entries[t][uop.seq].first_issue = cycle;
         entries[t][uop.seq].rob_idx = uop.rob_idx;
-      end else begin
-        replayed[t]++;
       end
+      replay_presented(t, uop.seq, p);
       entries[t][uop.seq].issues++;
       entries[t][uop.seq].last_issue = cycle;
       entries[t][uop.seq].last_port  = p;
@@ -1218,6 +1219,7 @@ module ysmt_tlm
     if (cycle - oldest_since > max_wait) max_wait = int'(cycle - oldest_since);
     if (cycle - oldest_since > thread_max_wait[thread])
       thread_max_wait[thread] = int'(cycle - oldest_since);
+    replay_progress_sample(thread, int'(cycle - oldest_since));
     if (cycle - oldest_since > ProgressBound) begin
       fail($sformatf(
            "oldest ready %s waited %0d cycles (bound %0d)",
@@ -1363,6 +1365,7 @@ module ysmt_tlm
                  "thread %0d holds %0d stores, store queue has %0d", t, sq_held[t], SqEntries));
           end
         end
+        replay_take(t, seq);
         next_seq[t] = seq + 1'b1;
         live_count[t]++;
         accepted[t]++;
@@ -1394,6 +1397,400 @@ module ysmt_tlm
         fail($sformatf("store release of thread %0d with no store held", t));
         sq_held[t] = 0;
       end
+    end
+  endfunction
+
+  // Replay state of one micro-op, kept beside its entry
+  typedef struct {
+    bit           cone;
+    bit           status_pending;
+    bit           status_applied;
+    load_status_e status;
+    bit           reissue_allowed;
+  } replay_entry_t;
+
+  // Load status seen in S+4, applied in S+5 unless a flush kills the load
+  typedef struct {
+    bit           valid;
+    thread_t      thread;
+    seq_t         seq;
+    load_status_e status;
+    longint       presented;
+    longint       accepted;
+    int unsigned  drop_bound;
+    bit           throttled;
+  } replay_status_t;
+
+  localparam int unsigned ReplayHistory = 8;
+  localparam int unsigned CountLag = 6;
+  localparam int unsigned StormWindow = 32;
+
+  replay_entry_t  replay_entries         [NumThreads] [SeqSpace];
+  replay_status_t replay_seen;
+  replay_status_t replay_due;
+  int unsigned    replay_threshold;
+  int unsigned    replay_decay;
+  longint         replay_misses          [NumThreads];
+  longint         replay_conflicts       [NumThreads];
+  longint         replay_ignored         [NumThreads];
+  longint         replay_drop_bound      [NumThreads];
+  longint         replay_conflict_history[NumThreads] [ReplayHistory];
+  bit             replay_sure_history    [NumThreads] [ReplayHistory];
+  longint         replay_last_event      [NumThreads];
+  bit             replay_status_known    [NumThreads];
+  logic    [31:0] replay_status_replayed [NumThreads];
+  logic    [31:0] replay_status_issued   [NumThreads];
+  longint         replay_status_throttled[NumThreads];
+  longint         replay_sure_cycles     [NumThreads];
+  longint         replay_reissues;
+  longint         replay_throttled_loads;
+  longint         replay_two_apart       [4];
+  longint         replay_load_cycle      [NumThreads];
+  bit             replay_load_throttled  [NumThreads];
+  seq_t           replay_load_seq        [NumThreads];
+  bit             replay_watch_valid     [NumThreads];
+  seq_t           replay_watch_seq       [NumThreads];
+  longint         storm_samples;
+  int unsigned    storm_max_wait;
+  int unsigned    storm_thread_max_wait  [NumThreads];
+
+  // Read the throttle settings that the testbench writes after reset
+  function automatic void replay_settings();
+    if (!$value$plusargs("replay_threshold=%d", replay_threshold)) replay_threshold = 24;
+    if (!$value$plusargs("replay_decay=%d", replay_decay)) replay_decay = 16;
+    if (replay_decay == 0) replay_decay = 1;
+    replay_reissues = 0;
+    replay_throttled_loads = 0;
+    for (int k = 0; k < 4; k++) replay_two_apart[k] = 0;
+    storm_samples = 0;
+    storm_max_wait = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      storm_thread_max_wait[t] = 0;
+      replay_misses[t] = 0;
+      replay_conflicts[t] = 0;
+      replay_ignored[t] = 0;
+      replay_status_throttled[t] = 0;
+      replay_sure_cycles[t] = 0;
+    end
+  endfunction
+
+  // Clear the replay state with the engine
+  function automatic void replay_reset();
+    replay_seen.valid = 0;
+    replay_due.valid  = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      replay_drop_bound[t] = 0;
+      replay_last_event[t] = -StormWindow - 1;
+      replay_status_known[t] = 0;
+      replay_load_cycle[t] = -10;
+      replay_load_throttled[t] = 0;
+      replay_watch_valid[t] = 0;
+      for (int h = 0; h < ReplayHistory; h++) begin
+        replay_conflict_history[t][h] = 0;
+        replay_sure_history[t][h] = 0;
+      end
+    end
+  endfunction
+
+  // Throttle known from the ports: the level is at least the conflicts less every possible decay
+  function automatic bit replay_sure_throttled(int unsigned thread);
+    longint decays;
+    decays = (issued[thread] + 6 * NumIssuePorts) / replay_decay;
+    return replayed[thread] - decays > longint'(replay_threshold);
+  endfunction
+
+  // Throttle state at the end of an earlier cycle, from the history
+  function automatic bit replay_sure_at(int unsigned thread, longint at);
+    if (at < 0 || cycle - at >= ReplayHistory || at >= cycle) return 0;
+    return replay_sure_history[thread][at%ReplayHistory];
+  endfunction
+
+  // A new micro-op joins the union of cones through any producer in it
+  function automatic void replay_take(int unsigned thread, seq_t seq);
+    replay_entries[thread][seq].cone = 0;
+    replay_entries[thread][seq].status_pending = 0;
+    replay_entries[thread][seq].status_applied = 0;
+    replay_entries[thread][seq].status = LoadHit;
+    replay_entries[thread][seq].reissue_allowed = 0;
+    for (int k = 0; k < 2; k++) begin
+      int unsigned producer;
+      producer = entries[thread][seq].src_producer[k];
+      if (producer == NoProducer || !entries[thread][producer].live) continue;
+      if (replay_entries[thread][producer].cone) replay_entries[thread][seq].cone = 1;
+    end
+  endfunction
+
+  // Count the direct consumers that a dropped issue can hit, none when the thread is throttled
+  function automatic int unsigned replay_consumers(int unsigned thread, seq_t load,
+                                                   longint presented);
+    int unsigned count;
+    seq_t seq;
+    count = 0;
+    seq = load + 1'b1;
+    for (int n = seq_distance(load, head_seq[thread]) + 1; n < live_count[thread]; n++) begin
+      if (entries[thread][seq].live && has_port(thread, seq) && entries[thread][seq].issues == 0 &&
+          entries[thread][seq].accept_cycle <= presented + 2 &&
+          (entries[thread][seq].src_producer[0] == load ||
+           entries[thread][seq].src_producer[1] == load)) begin
+        count++;
+      end
+      seq++;
+    end
+    return (count > NumIssuePorts) ? NumIssuePorts : count;
+  endfunction
+
+  // Remember the status of S+4 for the next cycle
+  function automatic void replay_status_seen();
+    int unsigned t;
+    replay_seen.valid = 0;
+    if (!load_status_i.valid || load_status_i.thread >= NumThreads) return;
+    t = load_status_i.thread;
+    if (!entries[t][load_status_i.seq].live) return;
+    replay_seen.valid = 1;
+    replay_seen.thread = load_status_i.thread;
+    replay_seen.seq = load_status_i.seq;
+    replay_seen.status = load_status_i.status;
+    replay_seen.presented = entries[t][load_status_i.seq].last_issue;
+    replay_seen.accepted = entries[t][load_status_i.seq].accept_cycle;
+    replay_seen.throttled = replay_sure_at(t, replay_seen.presented - 2);
+    replay_seen.drop_bound = 0;
+    if (load_status_i.status != LoadHit && !replay_seen.throttled) begin
+      replay_seen.drop_bound = replay_consumers(t, load_status_i.seq, replay_seen.presented);
+    end
+  endfunction
+
+  // Apply the status of S+4 after the flushes of S+5
+  function automatic void replay_apply();
+    int unsigned t;
+    seq_t seq;
+    if (!replay_due.valid) return;
+    t = replay_due.thread;
+    seq = replay_due.seq;
+    // A killed load's number can already belong to a new micro-op
+    if (!entries[t][seq].live || entries[t][seq].accept_cycle != replay_due.accepted) begin
+      replay_ignored[t]++;
+      return;
+    end
+    if (!replay_entries[t][seq].status_pending) begin
+      fail($sformatf("status of %s without a pending presentation", uop_name(t, seq)));
+    end
+    if (replay_watch_valid[t] && replay_watch_seq[t] == seq) begin
+      replay_two_apart[replay_due.status]++;
+      replay_watch_valid[t] = 0;
+    end
+    replay_entries[t][seq].status_pending = 0;
+    replay_entries[t][seq].status_applied = 1;
+    replay_entries[t][seq].status = replay_due.status;
+    if (replay_due.status == LoadHit) return;
+
+    // Widen the union of cones from the load to everything younger that reads it
+    replay_last_event[t] = cycle;
+    replay_drop_bound[t] += replay_due.drop_bound;
+    replay_entries[t][seq].cone = 1;
+    if (replay_due.status == LoadConflict) begin
+      replay_entries[t][seq].reissue_allowed = 1;
+      replay_conflicts[t]++;
+      replayed[t]++;
+    end else begin
+      replay_misses[t]++;
+    end
+    seq++;
+    for (int n = seq_distance(seq, head_seq[t]); n < live_count[t]; n++) begin
+      for (int k = 0; k < 2; k++) begin
+        int unsigned producer;
+        producer = entries[t][seq].src_producer[k];
+        if (producer == NoProducer || !entries[t][producer].live) continue;
+        if (replay_entries[t][producer].cone) replay_entries[t][seq].cone = 1;
+      end
+      seq++;
+    end
+  endfunction
+
+  // Check a presentation against the replay rules before it is counted
+  function automatic void replay_presented(int unsigned thread, seq_t seq, int unsigned port);
+    entry_t entry;
+    entry = entries[thread][seq];
+
+    // Only a load whose conflict was applied comes back, from S+7
+    if (entry.issues != 0) begin
+      replay_reissues++;
+      if (entry.uop.uop_class == UopLoad && replay_entries[thread][seq].reissue_allowed) begin
+        if (cycle < entry.last_issue + 6) begin
+          fail($sformatf(
+               "conflicted load %s presented again %0d cycles after its last presentation, the earliest is S+7",
+               uop_name(
+                   thread, seq
+               ),
+               cycle - entry.last_issue
+               ));
+        end
+      end else if (!replay_entries[thread][seq].cone) begin
+        fail($sformatf(
+             "reissue of %s on port %0d outside the cones of the loads that missed or conflicted",
+             uop_name(
+                 thread, seq
+             ),
+             port
+             ));
+      end else begin
+        fail($sformatf(
+             "%s presented again on port %0d, only a conflicted load is presented twice",
+             uop_name(
+                 thread, seq
+             ),
+             port
+             ));
+      end
+    end
+    replay_entries[thread][seq].reissue_allowed = 0;
+    replay_entries[thread][seq].status_pending = (port == PortLoad);
+    replay_entries[thread][seq].status_applied = 0;
+
+    // A load source must have data: no miss or conflict outstanding, throttled dependents from S+7
+    for (int k = 0; k < 2; k++) begin
+      int unsigned producer;
+      entry_t load;
+      replay_entry_t state;
+      producer = entry.src_producer[k];
+      if (producer == NoProducer || !entries[thread][producer].live) continue;
+      load = entries[thread][producer];
+      state = replay_entries[thread][producer];
+      if (load.uop.uop_class != UopLoad || !has_port(thread, seq_t'(producer))) continue;
+      if (load.completed && load.cpl_port == CplRefill) continue;
+      if (state.status_applied && state.status != LoadHit) begin
+        fail($sformatf(
+             "%s presented while its source load seq %0d has a %s applied and no refill",
+             uop_name(
+                 thread, seq
+             ),
+             producer,
+             state.status == LoadMiss ? "miss" : "conflict"
+             ));
+      end else if (load.issues != 0 && cycle <= load.last_issue + 5 &&
+                   replay_sure_at(thread, cycle - 3)) begin
+        fail($sformatf(
+             "%s of replay-throttled thread %0d presented %0d cycles after its source load seq %0d, the earliest is S+7",
+             uop_name(
+                 thread, seq
+             ),
+             thread,
+             cycle - load.last_issue,
+             producer
+             ));
+      end
+    end
+
+    // Cover a throttled load and another thread's load two cycles apart
+    if (port == PortLoad) begin
+      bit throttled;
+      throttled = replay_sure_at(thread, cycle - 2);
+      if (throttled) replay_throttled_loads++;
+      for (int other = 0; other < NumThreads; other++) begin
+        if (other == thread || replay_load_cycle[other] != cycle - 2) continue;
+        if (replay_load_throttled[other] && !throttled) begin
+          replay_watch_valid[other] = 1;
+          replay_watch_seq[other] = replay_load_seq[other];
+        end
+      end
+      replay_load_cycle[thread] = cycle;
+      replay_load_seq[thread] = seq;
+      replay_load_throttled[thread] = throttled;
+    end
+  endfunction
+
+  // Check the replayed counts of the status port against what the ports show
+  function automatic void replay_check_counts();
+    for (int t = 0; t < NumThreads; t++) begin
+      thread_status_t status;
+      longint lagged;
+      status = status_i[t];
+      lagged = (cycle >= CountLag) ? replay_conflict_history[t][(cycle-CountLag)%ReplayHistory] : 0;
+      if (replay_status_known[t]) begin
+        if (status.replayed < replay_status_replayed[t] || status.issued < replay_status_issued[t]) begin
+          fail($sformatf(
+               "thread %0d counters fall from issued %0d replayed %0d to %0d, %0d",
+               t,
+               replay_status_issued[t],
+               replay_status_replayed[t],
+               status.issued,
+               status.replayed
+               ));
+        end else if (status.replayed - replay_status_replayed[t] > NumIssuePorts + 1) begin
+          fail($sformatf(
+               "thread %0d replayed count rises by %0d in one cycle",
+               t,
+               status.replayed - replay_status_replayed[t]
+               ));
+        end
+      end
+      if (longint'(status.replayed) > replayed[t] + replay_drop_bound[t]) begin
+        fail($sformatf(
+             "thread %0d replayed count %0d above its %0d applied conflicts and at most %0d dropped issues",
+             t,
+             status.replayed,
+             replayed[t],
+             replay_drop_bound[t]
+             ));
+        replay_drop_bound[t] = longint'(status.replayed) - replayed[t];
+      end
+      if (longint'(status.replayed) < lagged) begin
+        fail($sformatf(
+             "thread %0d replayed count %0d below its %0d conflicts applied %0d cycles ago",
+             t,
+             status.replayed,
+             lagged,
+             CountLag
+             ));
+      end
+      replay_status_known[t] = 1;
+      replay_status_replayed[t] = status.replayed;
+      replay_status_issued[t] = status.issued;
+      if (status.replay_throttled) replay_status_throttled[t]++;
+    end
+  endfunction
+
+  // Keep the history of each cycle and pass the status on to S+5
+  function automatic void replay_end_cycle();
+    for (int t = 0; t < NumThreads; t++) begin
+      replay_conflict_history[t][cycle%ReplayHistory] = replayed[t];
+      replay_sure_history[t][cycle%ReplayHistory] = replay_sure_throttled(t);
+      if (replay_sure_history[t][cycle%ReplayHistory]) replay_sure_cycles[t]++;
+    end
+    replay_due = replay_seen;
+    replay_seen.valid = 0;
+  endfunction
+
+  // Progress of a thread while another thread replays
+  function automatic void replay_progress_sample(int unsigned thread, int unsigned wait_cycles);
+    bit storm;
+    storm = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (t != thread && cycle - replay_last_event[t] <= StormWindow) storm = 1;
+    end
+    if (!storm) return;
+    storm_samples++;
+    if (wait_cycles > storm_max_wait) storm_max_wait = wait_cycles;
+    if (wait_cycles > storm_thread_max_wait[thread]) storm_thread_max_wait[thread] = wait_cycles;
+  endfunction
+
+  // Replay figures for the end-of-test summary
+  function automatic void replay_report();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (accepted[t] == 0) continue;
+      $display(
+          "TLM replay thread %0d: misses %0d conflicts %0d ignored %0d, status replayed %0d, dropped issues at most %0d, throttled from the ports %0d cycles, status throttled %0d cycles",
+          t, replay_misses[t], replay_conflicts[t], replay_ignored[t], replay_status_replayed[t],
+          replay_drop_bound[t], replay_sure_cycles[t], replay_status_throttled[t]);
+    end
+    $display("TLM replay: %0d presentations again, %0d throttled loads, throttled loads followed by another thread's load two cycles later: %0d hit, %0d missed, %0d conflicted",
+             replay_reissues, replay_throttled_loads, replay_two_apart[LoadHit],
+             replay_two_apart[LoadMiss], replay_two_apart[LoadConflict]);
+    $display("TLM progress while another thread replays: %0d samples, longest wait %0d cycles (bound %0d)",
+             storm_samples, storm_max_wait, ProgressBound);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (accepted[t] == 0) continue;
+      $display("TLM progress while another thread replays, thread %0d: longest wait %0d cycles", t,
+               storm_thread_max_wait[t]);
     end
   endfunction
 
@@ -1454,17 +1851,14 @@ module ysmt_tlm
              ));
         last_event[t] = cycle;
       end
-      if (status.retired != 32'(retired_insns[t]) || status.issued != 32'(issued[t]) ||
-          status.replayed != 32'(replayed[t])) begin
+      if (status.retired != 32'(retired_insns[t]) || status.issued != 32'(issued[t])) begin
         fail($sformatf(
-             "thread %0d quiet with retired %0d issued %0d replayed %0d, model has %0d, %0d, %0d",
+             "thread %0d quiet with retired %0d issued %0d, model has %0d, %0d",
              t,
              status.retired,
              status.issued,
-             status.replayed,
              retired_insns[t],
-             issued[t],
-             replayed[t]
+             issued[t]
              ));
         last_event[t] = cycle;
       end
@@ -1569,6 +1963,7 @@ module ysmt_tlm
         preg_flush_thread[c][r] = 0;
       end
     end
+    replay_settings();
     reset_model();
   end
 
@@ -1591,10 +1986,13 @@ module ysmt_tlm
       take_retire();
       count_double_flushes();
       take_flushes();
+      replay_apply();
       take_issues();
       take_accepts();
       take_releases();
       check_status();
+      replay_check_counts();
+      replay_end_cycle();
       rf_read_prev = rf_read_i;
       rf_data_prev = rf_read_data_i;
       for (int t = 0; t < NumThreads; t++) begin
@@ -1643,6 +2041,7 @@ module ysmt_tlm
         stable_checks, drain_checks, resets_seen, first_cycle_offers);
     $display("TLM full flushes: %0d at the oldest micro-op, %0d behind commits not yet retired",
              boundary_head_flushes, boundary_next_flushes);
+    replay_report();
     $display("TLM errors: %0d", errors);
   endfunction
 
