@@ -30,8 +30,9 @@ The top level drives the clock (320 MHz) and the reset, performs an APB read of
 ``ID`` in the first cycle after each reset when asked to, and runs a watchdog
 that fails the test when no micro-op retires for a set number of cycles. When
 every active thread has matched its reference log, the front end is stopped so
-that the threads drain. The test then reads ``THREAD_RETIRED`` and
-``THREAD_ISSUED`` over APB, compares them with ``status_o``, and prints the
+that the threads drain. The test then reads ``THREAD_RETIRED``,
+``THREAD_ISSUED`` and ``THREAD_REPLAYED`` over APB, compares them with
+``status_o``, and prints the
 summary of the reference model and one final line, ``PASS name`` or
 ``FAIL name``. A reset in mid-traffic can be applied at a chosen cycle. Every
 neighbor model is reset with the engine, so the program starts again from its
@@ -103,8 +104,18 @@ cycle of a killed micro-op illegal, as the specification requires.
                         queue size, and the store index rewinds to the first killed store
    Status port          Pool totals within the pool sizes in every cycle. When a thread has been
                         quiet for eight cycles, its reorder buffer count, destination registers
-                        in flight, retired, issued and replayed counts equal the model's. A
-                        drained thread holds no queue entries and no registers
+                        in flight, retired and issued counts equal the model's. A drained thread
+                        holds no queue entries and no registers
+   Replay               Only a load whose ``LoadConflict`` was applied is presented again, from
+                        S+7, and any other second presentation fails, with its own message when
+                        the micro-op lies outside the cones of the loads that missed or
+                        conflicted. No micro-op is presented while a load it reads has a miss or
+                        conflict applied and no refill. The replayed count of every thread never
+                        falls, is at least the conflicts applied six cycles earlier and at most
+                        those conflicts plus the bound on dropped issues below
+   Replay throttle      While the throttle of a thread is certain from the ports, a dependent of
+                        its load is presented no earlier than S+7 and its misses add nothing to
+                        the bound on dropped issues
    Reset                No valid output while ``rst_ni`` is low
    Progress             The wait of every micro-op that issues as the oldest unissued micro-op
                         of its thread, from the cycle in which its sources were readable and it
@@ -118,8 +129,31 @@ thread within 16 cycles, and a cycle in which two threads flush while a third
 takes a group with the integer pool within four registers of full. It prints
 the longest progress wait of each thread.
 
-The model counts an issue of a micro-op that was already presented as a replayed
-issue. A retire slot with ``trap`` set is not counted as a retired instruction.
+The model applies a load status in S+5, after the flushes of that cycle, and
+ignores the status of a killed load. A micro-op is in the union of cones when
+one of its sources is produced by a load whose miss or conflict was applied,
+or by a micro-op already in the union. The dependences come from the issue
+ports, whose source and destination registers the model matches with the
+producers it numbers at rename. Dropped issues are not visible at the ports,
+so the model bounds them. A miss or conflict of load L, applied in S+5, can
+drop at most the direct consumers of L that were taken by S+3, had not been
+presented, and number at most seven. The bound is zero when the thread is
+certainly throttled. The model knows the throttle only from below: the level
+is at least the applied conflicts less every decay that the issued count
+allows. ``REPLAY_THRESHOLD`` and ``REPLAY_DECAY`` are taken from
+``+replay_threshold`` and ``+replay_decay``, which the testbench also writes
+over APB right after the first reset. When neither plusarg is given, the model
+uses the reset values.
+
+The summary gives per thread the misses, conflicts and ignored statuses, the
+replayed count of the status port and its bound on dropped issues, and the
+cycles in which the model was certain of the throttle. It also counts every
+load of a certainly throttled thread that was followed two cycles later by a
+load of another thread, by the status of the throttled load. The progress
+wait is also recorded apart for micro-ops that issue within 32 cycles after a
+miss or conflict of another thread, and the summary prints its longest value
+per thread. A retire slot with ``trap`` set is not counted as a retired
+instruction.
 The summary at the end of a test gives the counts per thread, the longest
 progress wait, the peak occupancy and, for a thread that still holds micro-ops,
 the state of its oldest one.
@@ -205,6 +239,19 @@ Spike writes for that program run alone.
                              ``+rate_window`` cycles from ``+alone_from`` and from
                              ``+shared_from``, and fail when the second is below
                              ``+rate_min_pct`` (50) percent of the first
+   ``+replay_threshold=N``   Write ``REPLAY_THRESHOLD`` after the first reset, and
+                             give the value to the reference model (24)
+   ``+replay_decay=N``       Write ``REPLAY_DECAY`` in the same way (16)
+   ``+replay_max_pct=N``     Read ``THREAD_REPLAYED`` and ``THREAD_ISSUED`` of every
+                             active thread after the drain and fail unless the
+                             replayed issues are below N percent of all issues
+   ``+expect_two_apart=N``   Fail when fewer than N loads of a throttled thread were
+                             followed two cycles later by another thread's load,
+                             counting only the status that ``+two_apart_status``
+                             names (``hit``, ``miss`` or ``conflict``) when given
+   ``+storm_thread=T``       Fail when thread T had fewer than 100 misses and
+                             conflicts applied, or the other threads fewer than 100
+                             progress samples while it replayed
    ========================  =========================================================
 
 A measurement window must close before the first thread ends its program,
@@ -330,6 +377,42 @@ counts micro-ops renamed in cycles 1,000 to 11,000 and fails below 3.5 per
 cycle. The fairness test runs ``mt_identical`` on four threads and fails when a
 thread's retired count in cycles 1,000 to 21,000 is more than 5% from the mean.
 
+Replay tests
+------------
+
+These tests need the replay unit. Every thread's retire stream is compared
+with its reference log, and the reference model applies the replay checks
+above in every cycle.
+
+.. table:: Replay tests
+
+   ================================  =====================================================================
+   Test                              What it covers
+   ================================  =====================================================================
+   ``mt4_replay_random_s81`` to      Four random programs with misses, conflicts and mispredicts on every
+   ``mt4_replay_random_s93``         thread, on four seeds. Seed 89 uses a miss latency of 6 cycles and
+                                     bank conflicts of 2 cycles, seed 93 refills in S+5
+   ``replay_rate_four_threads``      Replay target, see below
+   ``replay_storm_progress``         Thread 1 follows a ring of pointers with long dependent chains while
+                                     every one of its loads misses (refill after 6 cycles) or conflicts
+                                     (30%). The other threads run random programs, and the progress
+                                     bound of 32 cycles is checked for them during the storm
+   ``replay_throttle_apb_hit``,      Review finding 6. ``REPLAY_THRESHOLD`` is written to 0 and
+   ``replay_throttle_apb_miss``,     ``REPLAY_DECAY`` to 65,535, so the first conflict of thread 1
+   ``replay_throttle_apb_conflict``  throttles it for the rest of the test. Thread 1 runs a load with a
+                                     dependent at shifting distances, and thread 0 keeps the load port
+                                     busy with hitting loads, each with a dependent. Thread 1's later
+                                     loads hit, miss (80%) or conflict (every third word), and each
+                                     test needs a count of throttled loads with that status followed
+                                     two cycles later by a load of thread 0 (10, 10 and 5)
+   ================================  =====================================================================
+
+The replay rate test runs four random programs of about 1,000 instructions
+with 20% of loads missing, no conflicts, and the reset values of
+``REPLAY_THRESHOLD`` and ``REPLAY_DECAY``. After the drain it reads
+``THREAD_REPLAYED`` and ``THREAD_ISSUED`` of the four threads and fails unless
+the replayed issues are below 10% of all issues.
+
 Cover points
 ------------
 
@@ -354,15 +437,17 @@ What is not covered yet
 -----------------------
 
 Static mode, the per-thread minimums and caps, a parked thread woken while its
-shares are lent out, the fairness target with one missing thread and the replay
-target are not tested yet, because shares and replay are not built. A flush in
+shares are lent out and the fairness target with one missing thread are not
+tested yet, because shares are not built. A flush in
 the exact cycle in which a load, multiply or FP micro-op is selected cannot be
 seen at the ports, because a micro-op killed in S+1 is never presented. The
 finding 4 tests create many ready micro-ops of those classes killed by flushes
 and count them, and the result check at retire and the comparison with the
 reference catch an early wakeup of another thread's register. The
-reference model does not yet track shares or replay sets, so it does not check
-that only a missing load's dependence cone is reissued. It checks progress
-only for the oldest unissued micro-op of a thread, from the cycle in which its
-sources are readable by the port timing, and it does not model the replay
-throttle.
+reference model does not track shares. It checks progress only for the oldest
+unissued micro-op of a thread, from the cycle in which its sources are
+readable by the port timing. Dropped issues cannot be seen at the ports, so
+the model checks the replayed counts against bounds and never exactly, and it
+knows the replay throttle only when the applied conflicts prove it. The exact
+cycles of the review finding 6 case cannot be forced, so those tests count how
+often a throttled load and another thread's load met two cycles apart.

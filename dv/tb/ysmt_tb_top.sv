@@ -461,7 +461,7 @@ module ysmt_tb_top;
     int rate_max_pct;
     int two_apart;
     int storm_thread;
-    if ($value$plusargs("replay_rate_max_pct=%d", rate_max_pct)) begin
+    if ($value$plusargs("replay_max_pct=%d", rate_max_pct)) begin
       real rate;
       if (!replay_counts_read || replay_issued_total == 0) begin
         tb_fail("replay rate not measured: the counters were not read after a drain");
@@ -477,15 +477,23 @@ module ysmt_tb_top;
     end
     if ($value$plusargs("expect_two_apart=%d", two_apart)) begin
       longint seen;
-      seen = u_tlm.replay_two_apart[LoadHit] + u_tlm.replay_two_apart[LoadMiss] +
-          u_tlm.replay_two_apart[LoadConflict];
+      string status_name;
+      if (!$value$plusargs("two_apart_status=%s", status_name)) status_name = "any";
+      case (status_name)
+        "hit":      seen = u_tlm.replay_two_apart[LoadHit];
+        "miss":     seen = u_tlm.replay_two_apart[LoadMiss];
+        "conflict": seen = u_tlm.replay_two_apart[LoadConflict];
+        default:
+        seen = u_tlm.replay_two_apart[LoadHit] + u_tlm.replay_two_apart[LoadMiss] +
+            u_tlm.replay_two_apart[LoadConflict];
+      endcase
       if (seen < two_apart) begin
         tb_fail($sformatf(
-                "%0d throttled loads followed by another thread's load two cycles later, expected %0d",
-                seen, two_apart));
+                "%0d throttled loads (%s) followed by another thread's load two cycles later, expected %0d",
+                seen, status_name, two_apart));
       end
     end
-    if ($value$plusargs("replay_storm_thread=%d", storm_thread)) begin
+    if ($value$plusargs("storm_thread=%d", storm_thread)) begin
       longint events;
       events = u_tlm.replay_misses[storm_thread] + u_tlm.replay_conflicts[storm_thread];
       $display("MEASURE replay storm: thread %0d had %0d misses and conflicts applied, other threads waited at most %0d cycles in %0d samples (bound %0d)",
