@@ -77,7 +77,10 @@ listed in the verification chapter and run by ``make test``.
      - High
      - Throttled loads still use the S+3 bus with a poison bit. Select masks
        entries of a throttled thread that carry a live poison bit.
-     - Not yet covered: the replay unit is not built
+     - ``replay_throttle_apb_hit``, ``replay_throttle_apb_miss`` and
+       ``replay_throttle_apb_conflict`` (thread 1 throttled over APB, its
+       loads followed two cycles later by loads of thread 0, counted by the
+       reference model). The exact cycles cannot be forced from the ports
    * - 7
      - A load flagged for refetch was reported as a trap on the retire port, so
        the retire stream disagreed with the ISA reference.
@@ -120,7 +123,8 @@ listed in the verification chapter and run by ``make test``.
      - Medium
      - Reset values of the replay throttle threshold and decay hold a thread's
        replays under one in twelve of its issues.
-     - Not yet covered: the replay unit is not built
+     - ``replay_rate_four_threads`` (four random programs, 20% of loads
+       missing, reset values of the throttle registers)
    * - 13
      - A full flush taken right after a store commits ("everything of T") made
        the LSU drop the store, which it learns of only from the retire port two

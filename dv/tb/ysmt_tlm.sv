@@ -1430,6 +1430,7 @@ module ysmt_tlm
   replay_status_t replay_due;
   int unsigned    replay_threshold;
   int unsigned    replay_decay;
+  longint         replay_hits            [NumThreads];
   longint         replay_misses          [NumThreads];
   longint         replay_conflicts       [NumThreads];
   longint         replay_ignored         [NumThreads];
@@ -1466,6 +1467,7 @@ module ysmt_tlm
     storm_max_wait = 0;
     for (int t = 0; t < NumThreads; t++) begin
       storm_thread_max_wait[t] = 0;
+      replay_hits[t] = 0;
       replay_misses[t] = 0;
       replay_conflicts[t] = 0;
       replay_ignored[t] = 0;
@@ -1492,7 +1494,7 @@ module ysmt_tlm
     end
   endfunction
 
-  // Throttle known from the ports: the level is at least the conflicts less every possible decay
+  // Prove the throttle from the ports, the level being at least the conflicts less every decay
   function automatic bit replay_sure_throttled(int unsigned thread);
     longint decays;
     decays = (issued[thread] + 6 * NumIssuePorts) / replay_decay;
@@ -1520,7 +1522,7 @@ module ysmt_tlm
     end
   endfunction
 
-  // Count the direct consumers that a dropped issue can hit, none when the thread is throttled
+  // Count the direct consumers that a dropped issue can hit
   function automatic int unsigned replay_consumers(int unsigned thread, seq_t load,
                                                    longint presented);
     int unsigned count;
@@ -1581,7 +1583,10 @@ module ysmt_tlm
     replay_entries[t][seq].status_pending = 0;
     replay_entries[t][seq].status_applied = 1;
     replay_entries[t][seq].status = replay_due.status;
-    if (replay_due.status == LoadHit) return;
+    if (replay_due.status == LoadHit) begin
+      replay_hits[t]++;
+      return;
+    end
 
     // Widen the union of cones from the load to everything younger that reads it
     replay_last_event[t] = cycle;
@@ -1646,7 +1651,7 @@ module ysmt_tlm
     replay_entries[thread][seq].status_pending = (port == PortLoad);
     replay_entries[thread][seq].status_applied = 0;
 
-    // A load source must have data: no miss or conflict outstanding, throttled dependents from S+7
+    // Check that a source load has data, and that a throttled dependent waits for S+7
     for (int k = 0; k < 2; k++) begin
       int unsigned producer;
       entry_t load;
@@ -1760,7 +1765,7 @@ module ysmt_tlm
     replay_seen.valid = 0;
   endfunction
 
-  // Progress of a thread while another thread replays
+  // Record the progress wait of a thread while another thread replays
   function automatic void replay_progress_sample(int unsigned thread, int unsigned wait_cycles);
     bit storm;
     storm = 0;
@@ -1778,8 +1783,8 @@ module ysmt_tlm
     for (int t = 0; t < NumThreads; t++) begin
       if (accepted[t] == 0) continue;
       $display(
-          "TLM replay thread %0d: misses %0d conflicts %0d ignored %0d, status replayed %0d, dropped issues at most %0d, throttled from the ports %0d cycles, status throttled %0d cycles",
-          t, replay_misses[t], replay_conflicts[t], replay_ignored[t], replay_status_replayed[t],
+          "TLM replay thread %0d: hits %0d misses %0d conflicts %0d ignored %0d, status replayed %0d, dropped issues at most %0d, throttled from the ports %0d cycles, status throttled %0d cycles",
+          t, replay_hits[t], replay_misses[t], replay_conflicts[t], replay_ignored[t], replay_status_replayed[t],
           replay_drop_bound[t], replay_sure_cycles[t], replay_status_throttled[t]);
     end
     $display("TLM replay: %0d presentations again, %0d throttled loads, throttled loads followed by another thread's load two cycles later: %0d hit, %0d missed, %0d conflicted",

@@ -79,7 +79,7 @@ the verification plan and the design review table.
 | Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
 | Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 4 cycles) | `make test` (reference model) |
 | Fairness, one thread missing at 300 cycles | others keep 85% | not measured | |
-| Replayed issues, 20% of loads missing | below 10% | not measured | |
+| Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
