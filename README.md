@@ -77,7 +77,8 @@ the verification plan and the design review table.
 |---|---|---|---|
 | Rename bandwidth, four threads of independent micro-ops (half ALU, a quarter loads, an eighth stores, an eighth multiplies), loads hitting, 10,000 cycles | at least 3.5 per cycle | 4.000 per cycle | `make test` (`mt_rename_bandwidth`) |
 | Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
-| Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 4 cycles) | `make test` (reference model) |
+| Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 15 cycles, in `mt4_replay_random_s81`) | `make test` (reference model) |
+| Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,191 samples | `make test` (`replay_storm_progress`) |
 | Fairness, one thread missing at 300 cycles | others keep 85% | not measured | |
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
