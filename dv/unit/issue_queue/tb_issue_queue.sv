@@ -23,6 +23,8 @@ module tb_issue_queue_core
   localparam int DrainLimit = 2000;
   localparam int WindowLimit = 200;
   localparam int MaxReport = 10;
+  // Status of a load is applied this many cycles after its select (S+5)
+  localparam int ApplyDelay = LoadStatusDelay + 2;
   // Tags from here up stand for committed registers: always ready, never destinations
   localparam int ArchTagBase = 200;
 
@@ -42,17 +44,23 @@ module tb_issue_queue_core
     reg_class_e src1_class;
     preg_t      src1;
     bit         ready1;
+    poison_t    poison1;
     reg_class_e src2_class;
     preg_t      src2;
     bit         ready2;
+    poison_t    poison2;
     reg_class_e dst_class;
     preg_t      dst;
     bit         issued;
     bit         kill;
     int         ready_cycle;
+    int         select_cycle;
+    bit         returned;
+    bit         conflicted;
   } op_t;
 
   // Pending wakeup outside the queue (delayed own wakeups and other producers)
+  // An own delayed wakeup is fixed to its bus; other producers slip when their bus is taken.
   typedef struct {
     int         thread;
     int         age;
@@ -60,7 +68,21 @@ module tb_issue_queue_core
     int         bus;
     reg_class_e rclass;
     preg_t      tag;
+    bit         fixed;
+    poison_t    poison;
   } pend_t;
+
+  // Load between its select or wakeup and the cycle its status is applied
+  typedef struct {
+    int         thread;
+    int         age;
+    int         apply_cycle;
+    poison_t    load_bit;
+    poison_t    poison;
+    bit         own;
+    reg_class_e rclass;
+    preg_t      tag;
+  } load_rec_t;
 
   // Register tag in flight for its thread
   typedef struct {
@@ -77,6 +99,8 @@ module tb_issue_queue_core
   wakeup_t [NumWakeupBuses-1:0] wakeup;
   flush_t [NumThreads-1:0] flush;
   logic [NumThreads-1:0] div_idle;
+  replay_apply_t apply;
+  poison_t [NumThreads-1:0] poison_mask;
   issue_t [NumPorts-1:0] select;
   wakeup_t [NumPorts-1:0] wake;
   logic [NumPorts-1:0][QueueCountW-1:0] port_load;
@@ -94,7 +118,8 @@ module tb_issue_queue_core
       .wakeup_i      (wakeup),
       .flush_i       (flush),
       .div_idle_i    (div_idle),
-      .poison_mask_i ('0),
+      .poison_mask_i (poison_mask),
+      .replay_apply_i(apply),
       .select_o      (select),
       .wake_o        (wake),
       .port_load_o   (port_load),
@@ -113,6 +138,7 @@ module tb_issue_queue_core
   tag_ref_t live_tags[$];
   tag_ref_t done_tags[$];
   bit tag_ready[2][256];
+  poison_t tag_poison[2][256];
   bit tag_alloc[2][256];
   int next_age[NumThreads];
   int pointer[NumPorts];
@@ -122,6 +148,10 @@ module tb_issue_queue_core
   int div_bus_taken[int];
   int wait_cycles[NumPorts][NumThreads];
   int flush_age[NumThreads];
+  load_rec_t load_recs[$];
+  int reset_cycle;
+  bit throttle[NumThreads];
+  int throttle_until[NumThreads];
 
   // Per-cycle decisions
   int winner[NumPorts];
@@ -129,9 +159,14 @@ module tb_issue_queue_core
   op_t new_ops[$];
   pend_t ext_ops[$];
   bit bus_used[NumWakeupBuses];
+  load_rec_t apply_rec;
 
-  // Statistics
+  // Statistics and cover counts
   int stat_issued;
+  int stat_freed;
+  int stat_replayed;
+  int stat_applied;
+  int covers[string];
   int stat_back_to_back;
   int stat_killed;
   int stat_flushes;
@@ -198,20 +233,95 @@ module tb_issue_queue_core
     return flush[thread].valid && age >= flush_age[thread];
   endfunction
 
-  // Eligibility from the rules: valid, not issued, both sources ready, divider free
-  function automatic bit eligible(op_t op, int p);
+  function automatic void count_cover(string name);
+    if (covers.exists(name)) covers[name]++;
+    else covers[name] = 1;
+  endfunction
+
+  // Poison bit of a load woken in this cycle: cycles since reset modulo 3
+  function automatic poison_t bit_of(int at);
+    return poison_t'(1 << ((at - reset_cycle) % PoisonW));
+  endfunction
+
+  function automatic poison_t hit_bit();
+    return (apply.valid && apply.status == LoadHit) ? apply.poison : '0;
+  endfunction
+
+  function automatic poison_t cancel_bit();
+    return (apply.valid && apply.status != LoadHit) ? apply.poison : '0;
+  endfunction
+
+  // Apply this cycle's status to a source after any bus capture
+  function automatic void apply_status(inout bit ready, inout poison_t poison, input bit count);
+    if ((poison & hit_bit()) != '0) begin
+      poison &= ~hit_bit();
+      if (count) count_cover("clear on hit");
+    end
+    if ((poison & cancel_bit()) != '0) begin
+      ready  = 1'b0;
+      poison = '0;
+      if (count) count_cover(apply.status == LoadMiss ? "cancel on miss" : "cancel on conflict");
+    end
+  endfunction
+
+  function automatic bit bus_hit(reg_class_e rclass, preg_t tag);
+    for (int b = 0; b < NumWakeupBuses; b++) begin
+      if (wakeup[b].valid && wakeup[b].rclass == rclass && wakeup[b].tag == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic poison_t bus_poison(reg_class_e rclass, preg_t tag);
+    for (int b = 0; b < NumWakeupBuses; b++) begin
+      if (wakeup[b].valid && wakeup[b].rclass == rclass && wakeup[b].tag == tag) begin
+        return wakeup[b].poison;
+      end
+    end
+    return '0;
+  endfunction
+
+  // Wake a waiting source from the buses, then apply the status of the cycle
+  function automatic bit settle_source(reg_class_e rclass, preg_t tag, inout bit ready,
+                                       inout poison_t poison, input bit count);
+    bit woken = 1'b0;
+    if (!ready && bus_hit(rclass, tag)) begin
+      ready  = 1'b1;
+      poison = bus_poison(rclass, tag);
+      woken  = 1'b1;
+      if (count && poison != '0) count_cover("poisoned bus kept");
+    end
+    apply_status(ready, poison, count);
+    return woken && ready;
+  endfunction
+
+  // Eligibility from the rules before the poison mask
+  function automatic bit requesting(op_t op, int p);
     port_e port = port_e'(int'(queue_first_port(Queue)) + p);
     if (op.issued || !op.ready1 || !op.ready2 || op.port != port) return 1'b0;
     if (op.uop_class == UopDiv && (!div_idle[op.thread] || divide_issued[op.thread])) return 1'b0;
     return 1'b1;
   endfunction
 
+  function automatic bit masked(op_t op);
+    return ((op.poison1 | op.poison2) & poison_mask[op.thread]) != '0;
+  endfunction
+
+  function automatic bit eligible(op_t op, int p);
+    return requesting(op, p) && !masked(op);
+  endfunction
+
   // Oldest ready per thread, then the first thread from the port pointer
   function automatic void predict_select();
     for (int p = 0; p < NumPorts; p++) begin
       int oldest[NumThreads];
+      bit throttled_waiting[NumThreads];
       foreach (oldest[t]) oldest[t] = -1;
+      foreach (throttled_waiting[t]) throttled_waiting[t] = 1'b0;
       foreach (ents[i]) begin
+        if (requesting(ents[i], p) && masked(ents[i])) begin
+          if (((ents[i].poison1 | ents[i].poison2) & cancel_bit()) != '0) count_cover("masked by cancel");
+          else throttled_waiting[ents[i].thread] = 1'b1;
+        end
         if (eligible(ents[i], p)) begin
           int t = ents[i].thread;
           if (oldest[t] < 0 || ents[i].age < ents[oldest[t]].age) oldest[t] = i;
@@ -223,6 +333,12 @@ module tb_issue_queue_core
         if (winner[p] < 0 && oldest[t] >= 0) winner[p] = oldest[t];
       end
       winner_live[p] = winner[p] >= 0 && !killed(ents[winner[p]].thread, ents[winner[p]].age);
+      for (int t = 0; t < Threads; t++) begin
+        if (throttled_waiting[t]) begin
+          count_cover("masked by throttle");
+          if (winner_live[p] && ents[winner[p]].thread != t) count_cover("other thread beside throttle");
+        end
+      end
       // Track the progress bound per thread
       for (int t = 0; t < Threads; t++) begin
         if (oldest[t] >= 0 && !(winner[p] >= 0 && ents[winner[p]].thread == t)) begin
@@ -271,6 +387,41 @@ module tb_issue_queue_core
     end
   endfunction
 
+  // Throttle a thread for a while now and then, as the replay unit would
+  function automatic void choose_throttle(bit allow);
+    for (int t = 0; t < Threads; t++) begin
+      if (!allow) begin
+        throttle[t] = 1'b0;
+      end else if (cycle >= throttle_until[t]) begin
+        throttle[t] = !throttle[t];
+        throttle_until[t] = cycle + (throttle[t] ? 40 + pick(160) : 100 + pick(300));
+      end
+    end
+  endfunction
+
+  // Apply the status of the load whose S+5 this is, unless this cycle's flush kills it
+  function automatic void choose_apply();
+    int k;
+    apply = '0;
+    foreach (load_recs[i]) begin
+      if (load_recs[i].apply_cycle == cycle && !killed(load_recs[i].thread, load_recs[i].age)) begin
+        if (apply.valid) report("two load statuses due in one cycle");
+        k = pick(4);
+        apply.valid = 1'b1;
+        apply.thread = thread_t'(load_recs[i].thread);
+        apply.seq = seq_t'(load_recs[i].age);
+        apply.rob_idx = rob_idx_t'(load_recs[i].age * 5 + load_recs[i].thread);
+        apply.status = (k < 2) ? LoadHit : (k == 2) ? LoadMiss : LoadConflict;
+        apply.poison = load_recs[i].load_bit;
+        apply_rec = load_recs[i];
+        stat_applied++;
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      poison_mask[t] = (throttle[t] ? '1 : '0) | cancel_bit();
+    end
+  endfunction
+
   // Alternate phases of fast and slow producers so that the queue also fills
   function automatic bit slow_phase();
     return (cycle / 300) % 2 == 1;
@@ -294,6 +445,7 @@ module tb_issue_queue_core
         tag = preg_t'(candidate);
         tag_alloc[cls(rclass)][candidate] = 1'b1;
         tag_ready[cls(rclass)][candidate] = 1'b0;
+        tag_poison[cls(rclass)][candidate] = '0;
         return 1'b1;
       end
     end
@@ -338,6 +490,11 @@ module tb_issue_queue_core
     op.issued = 1'b0;
     op.kill = 1'b0;
     op.ready_cycle = -1;
+    op.select_cycle = -1;
+    op.returned = 1'b0;
+    op.conflicted = 1'b0;
+    op.poison1 = '0;
+    op.poison2 = '0;
     case (port)
       PortAluBr: op.uop_class = UopBranch;
       PortMdu:   op.uop_class = pick(4) == 0 ? UopDiv : UopMul;
@@ -419,9 +576,11 @@ module tb_issue_queue_core
         ext.thread = t;
         ext.age = next_age[t];
         ext.due = cycle + 1 + pick(slow_phase() ? 80 : 20);
-        ext.bus = -1;
+        ext.bus = (!bus_owned(BusLoad) && pick(3) == 0) ? int'(BusLoad) : -1;
         ext.rclass = RegNone;
         ext.tag = '0;
+        ext.fixed = 1'b0;
+        ext.poison = '0;
         dispatch.slot[slot].uop_class = UopNone;
         dispatch.slot[slot].insn = insn_t'(next_random());
         dispatch.slot[slot].src1_class = RegInt;
@@ -456,13 +615,18 @@ module tb_issue_queue_core
           wakeup[b].tag = op.dst;
           wakeup[b].thread = thread_t'(op.thread);
           wakeup[b].seq = seq_t'(op.age);
+          wakeup[b].poison = op.poison1 | op.poison2;
+          if (wakeup[b].poison != '0) count_cover("poisoned ALU bus");
           bus_used[b] = 1'b1;
         end
       end
     end
     foreach (pend[i]) begin
-      if (pend[i].due <= cycle && !killed(pend[i].thread, pend[i].age)) begin
+      if (pend[i].due >= 0 && pend[i].due <= cycle && !killed(pend[i].thread, pend[i].age)) begin
         int b = pend[i].bus;
+
+        // A micro-op dropped on its port in this cycle drives no bus
+        if ((pend[i].poison & cancel_bit()) != '0) continue;
         if (b < 0) begin
           for (int k = 0; k < NumWakeupBuses; k++) begin
             if (b < 0 && !bus_used[k] && !bus_owned(k)) b = k;
@@ -476,36 +640,59 @@ module tb_issue_queue_core
           wakeup[b].seq = seq_t'(pend[i].age);
           bus_used[b] = 1'b1;
           pend[i].due = -1;
-        end else if (pend[i].bus >= 0) begin
+
+          // The load bus carries the bit of its cycle, the FP bus what its issue register holds
+          if (b == BusLoad) begin
+            wakeup[b].poison = bit_of(cycle);
+            if (!pend[i].fixed) begin
+              load_recs.push_back('{
+                  thread: pend[i].thread,
+                  age: pend[i].age,
+                  apply_cycle: cycle + 2,
+                  load_bit: bit_of(cycle),
+                  poison: '0,
+                  own: 1'b0,
+                  rclass: pend[i].rclass,
+                  tag: pend[i].tag
+              });
+            end
+          end else if (b == BusFp && pend[i].fixed) begin
+            wakeup[b].poison = pend[i].poison;
+          end
+        end else if (pend[i].fixed) begin
           report($sformatf("own delayed wakeup lost its bus %0d", pend[i].bus));
         end
       end
     end
   endfunction
 
-  function automatic bit bus_hit(reg_class_e rclass, preg_t tag);
-    for (int b = 0; b < NumWakeupBuses; b++) begin
-      if (wakeup[b].valid && wakeup[b].rclass == rclass && wakeup[b].tag == tag) return 1'b1;
+  // Read a source as rename does, with the buses and the status of the same cycle
+  function automatic void read_source(reg_class_e rclass, preg_t tag, output bit ready,
+                                      output poison_t poison);
+    ready  = 1'b1;
+    poison = '0;
+    if (rclass == RegNone) return;
+    ready  = tag_ready[cls(rclass)][tag];
+    poison = tag_poison[cls(rclass)][tag];
+    void'(settle_source(rclass, tag, ready, poison, 1'b0));
+    if (ready && poison != '0) begin
+      count_cover(bus_hit(rclass, tag) ? "dispatch poison from bus" : "dispatch poison from table");
     end
-    return 1'b0;
   endfunction
 
-  function automatic bit source_ready(reg_class_e rclass, preg_t tag);
-    if (rclass == RegNone) return 1'b1;
-    return tag_ready[cls(rclass)][tag] || bus_hit(rclass, tag);
-  endfunction
-
-  // Fill in source ready bits as rename would, with the same-cycle bypass
+  // Fill in source ready and poison bits as rename would, with the same-cycle bypass
   function automatic void drive_dispatch_ready();
     int k = 0;
     for (int slot = 0; slot < Width; slot++) begin
       if (dispatch.slot[slot].valid && port_queue(
               dispatch.slot[slot].port
           ) == Queue && dispatch.slot[slot].port != PortNone) begin
-        new_ops[k].ready1 = source_ready(new_ops[k].src1_class, new_ops[k].src1);
-        new_ops[k].ready2 = source_ready(new_ops[k].src2_class, new_ops[k].src2);
+        read_source(new_ops[k].src1_class, new_ops[k].src1, new_ops[k].ready1, new_ops[k].poison1);
+        read_source(new_ops[k].src2_class, new_ops[k].src2, new_ops[k].ready2, new_ops[k].poison2);
         dispatch.slot[slot].src1_ready = new_ops[k].ready1;
+        dispatch.slot[slot].src1_poison = new_ops[k].poison1;
         dispatch.slot[slot].src2_ready = new_ops[k].ready2;
+        dispatch.slot[slot].src2_poison = new_ops[k].poison2;
         k++;
       end
     end
@@ -518,8 +705,11 @@ module tb_issue_queue_core
         report($sformatf(
                "port %0d select valid expected %0b seen %0b", p, winner_live[p], select[p].valid));
       end else if (winner_live[p]) begin
-        op_t op = ents[winner[p]];
-        bit  fixed = op.dst_class != RegNone && op.uop_class != UopDiv;
+        op_t     op = ents[winner[p]];
+        bit      fixed = op.dst_class != RegNone && op.uop_class != UopDiv;
+        // A zero-latency bus carries the poison of its micro-op, less the bit of a hit of the cycle
+        bit      zero_latency = latency_of_port(op.port) == 0;
+        poison_t carried = (op.poison1 | op.poison2) & ~hit_bit();
         if (select[p].uop.thread != thread_t'(op.thread) || select[p].uop.seq != seq_t'(op.age)
             || select[p].uop.rob_idx != rob_idx_t'(op.age * 5 + op.thread)
             || select[p].uop.insn != op.insn || select[p].uop.uop_class != op.uop_class
@@ -540,14 +730,18 @@ module tb_issue_queue_core
         end
         if (wake[p].valid !== fixed || (fixed && (wake[p].tag != op.dst
                                                   || wake[p].rclass != op.dst_class
-                                                  || wake[p].poison != '0))) begin
+                                                  || (zero_latency
+                                                      && (wake[p].poison & ~hit_bit())
+                                                      != carried)))) begin
           report($sformatf(
-                 "port %0d wake expected %0b tag %0d seen %0b tag %0d",
+                 "port %0d wake expected %0b tag %0d poison %03b seen %0b tag %0d poison %03b",
                  p,
                  fixed,
                  op.dst,
+                 carried,
                  wake[p].valid,
-                 wake[p].tag
+                 wake[p].tag,
+                 wake[p].poison
                  ));
         end
       end else if (wake[p].valid) begin
@@ -572,6 +766,7 @@ module tb_issue_queue_core
       else begin
         tag_alloc[cls(done_tags[i].rclass)][done_tags[i].tag] = 1'b0;
         tag_ready[cls(done_tags[i].rclass)][done_tags[i].tag] = 1'b1;
+        tag_poison[cls(done_tags[i].rclass)][done_tags[i].tag] = '0;
       end
     end
     done_tags = keep_list;
@@ -589,19 +784,65 @@ module tb_issue_queue_core
     live_tags = keep_list;
   endfunction
 
+  // A producer is done once its register is ready without poison
+  function automatic void retire_final();
+    tag_ref_t keep_list[$];
+    foreach (live_tags[i]) begin
+      int c = cls(live_tags[i].rclass);
+      if (tag_ready[c][live_tags[i].tag] && tag_poison[c][live_tags[i].tag] == '0) begin
+        done_tags.push_back(live_tags[i]);
+      end else begin
+        keep_list.push_back(live_tags[i]);
+      end
+    end
+    live_tags = keep_list;
+  endfunction
+
+  function automatic pend_t make_pend(int thread, int age, int due, int bus, reg_class_e rclass,
+                                      preg_t tag, bit fixed, poison_t poison);
+    pend_t entry;
+    entry.thread = thread;
+    entry.age = age;
+    entry.due = due;
+    entry.bus = bus;
+    entry.rclass = rclass;
+    entry.tag = tag;
+    entry.fixed = fixed;
+    entry.poison = poison;
+    return entry;
+  endfunction
+
   // Advance the model past the clock edge
   function automatic void update_model();
     op_t kept[$];
     pend_t pend_kept[$];
+    load_rec_t recs_kept[$];
+    poison_t hit = hit_bit();
+    poison_t cancel = cancel_bit();
 
-    // Grants: mark issued, move pointers, schedule delayed wakeups
+    // Grants: mark issued, move pointers, schedule delayed wakeups and load statuses
     for (int p = 0; p < NumPorts; p++) begin
       if (winner[p] >= 0) begin
         op_t op = ents[winner[p]];
         pointer[p] = (op.thread + 1) % Threads;
         if (winner_live[p]) begin
+          poison_t carried = op.poison1 | op.poison2;
           stat_issued++;
           if (op.ready_cycle == cycle - 1) stat_back_to_back++;
+          if (op.returned) count_cover("returned entry reselected");
+          if (op.conflicted) count_cover("load reselected after conflict");
+          if (op.uop_class == UopLoad) begin
+            load_recs.push_back('{
+                thread: op.thread,
+                age: op.age,
+                apply_cycle: cycle + ApplyDelay,
+                load_bit: bit_of(cycle + WakeDelayLoad),
+                poison: carried,
+                own: 1'b1,
+                rclass: op.dst_class,
+                tag: op.dst
+            });
+          end
           if (op.dst_class != RegNone) begin
             int lat = latency_of_port(op.port);
             if (op.uop_class == UopDiv) begin
@@ -611,10 +852,11 @@ module tb_issue_queue_core
               divider_busy_from[op.thread] = cycle + 2;
               divider_busy_until[op.thread] = done;
               stat_divides++;
-              pend.push_back('{op.thread, op.age, done + 1, BusDiv, op.dst_class, op.dst});
+              pend.push_back(make_pend(op.thread, op.age, done + 1, BusDiv, op.dst_class, op.dst,
+                                       1'b1, carried));
             end else if (lat > 0) begin
-              pend.push_back('{op.thread, op.age, cycle + lat, bus_of_port(op.port, op.uop_class),
-                             op.dst_class, op.dst});
+              pend.push_back(make_pend(op.thread, op.age, cycle + lat, bus_of_port(
+                                       op.port, op.uop_class), op.dst_class, op.dst, 1'b1, carried));
             end
           end else if (op.uop_class == UopDiv) begin
             divider_busy_from[op.thread]  = cycle + 2;
@@ -622,6 +864,9 @@ module tb_issue_queue_core
           end
         end
         ents[winner[p]].issued = 1'b1;
+        ents[winner[p]].select_cycle = cycle;
+        ents[winner[p]].returned = 1'b0;
+        ents[winner[p]].conflicted = 1'b0;
       end
     end
     for (int t = 0; t < Threads; t++) begin
@@ -632,46 +877,110 @@ module tb_issue_queue_core
       end
     end
 
-    // Entries: release the previously issued, drop the killed, wake the rest
+    // Entries: drop the killed, free or return the issued, wake the rest
     foreach (ents[i]) begin
       op_t op = ents[i];
       bit  was_issued = 1'b0;
       for (int p = 0; p < NumPorts; p++) if (winner[p] == i) was_issued = 1'b1;
-      if (op.issued && !was_issued) continue;
       if (killed(op.thread, op.age)) begin
         stat_killed++;
+        if (op.issued && !was_issued) begin
+          count_cover("flush of held entry");
+          if (op.uop_class == UopLoad && cycle > op.select_cycle + 1) count_cover("held load flushed");
+        end
+        if (op.returned) count_cover("flush of returned entry");
         continue;
       end
-      if (!op.ready1 && bus_hit(op.src1_class, op.src1)) begin
-        op.ready1 = 1'b1;
+      if (op.issued && !was_issued) begin
+        if (cycle == op.select_cycle + 1 && ((op.poison1 | op.poison2) & cancel) != '0) begin
+          // Dropped on its port: back to waiting, the divider never saw it
+          op.issued = 1'b0;
+          op.returned = 1'b1;
+          stat_replayed++;
+          count_cover("held entry returned");
+          if (op.uop_class == UopDiv) begin
+            divider_busy_from[op.thread]  = -1;
+            divider_busy_until[op.thread] = -1;
+          end
+        end else if (op.uop_class != UopLoad) begin
+          stat_freed++;
+          continue;
+        end else if (apply.valid && apply_rec.own && apply_rec.thread == op.thread
+                     && apply_rec.age == op.age) begin
+          if (apply.status == LoadConflict) begin
+            op.issued = 1'b0;
+            op.conflicted = 1'b1;
+            stat_replayed++;
+          end else begin
+            if (apply.status == LoadMiss) count_cover("missed load left MQ");
+            stat_freed++;
+            continue;
+          end
+        end
+      end
+      if (settle_source(op.src1_class, op.src1, op.ready1, op.poison1, 1'b1)) begin
         op.ready_cycle = cycle;
       end
-      if (!op.ready2 && bus_hit(op.src2_class, op.src2)) begin
-        op.ready2 = 1'b1;
+      if (settle_source(op.src2_class, op.src2, op.ready2, op.poison2, 1'b1)) begin
         op.ready_cycle = cycle;
       end
       kept.push_back(op);
     end
     ents = kept;
 
-    // Pending wakeups: drop the delivered and the killed
+    // Load records: drop the killed, the dropped in S+1 and the applied
+    foreach (load_recs[i]) begin
+      load_rec_t rec = load_recs[i];
+      if (killed(rec.thread, rec.age)) continue;
+      if (rec.own && cycle == rec.apply_cycle - ApplyDelay + 1 && (rec.poison & cancel) != '0) begin
+        continue;
+      end
+      if (apply.valid && rec.apply_cycle == cycle) begin
+        if (rec.rclass != RegNone && apply.status == LoadMiss) begin
+          pend.push_back(make_pend(rec.thread, rec.age, cycle + 1 + pick(6), BusRefill, rec.rclass,
+                                   rec.tag, 1'b0, '0));
+        end else if (rec.rclass != RegNone && apply.status == LoadConflict && !rec.own) begin
+          pend.push_back(make_pend(rec.thread, rec.age, cycle + 4 + pick(6), BusLoad, rec.rclass,
+                                   rec.tag, 1'b0, '0));
+        end
+        continue;
+      end
+      rec.poison &= ~hit;
+      recs_kept.push_back(rec);
+    end
+    load_recs = recs_kept;
+
+    // Pending wakeups: drop the delivered, the killed and those dropped on their port
     foreach (pend[i]) begin
       if (pend[i].due < 0) continue;
       if (killed(pend[i].thread, pend[i].age)) begin
         if (pend[i].rclass != RegNone) retire_tag(pend[i].rclass, pend[i].tag);
         continue;
       end
+      if ((pend[i].poison & cancel) != '0) begin
+        count_cover("delayed wakeup dropped");
+        continue;
+      end
+      pend[i].poison &= ~hit;
       pend_kept.push_back(pend[i]);
     end
     pend = pend_kept;
 
-    // Busy model: buses mark tags ready
+    // Busy model: buses mark tags ready, then the status of the cycle applies
     for (int b = 0; b < NumWakeupBuses; b++) begin
       if (wakeup[b].valid) begin
         tag_ready[cls(wakeup[b].rclass)][wakeup[b].tag] = 1'b1;
-        retire_tag(wakeup[b].rclass, wakeup[b].tag);
+        tag_poison[cls(wakeup[b].rclass)][wakeup[b].tag] = wakeup[b].poison;
       end
     end
+    if (apply.valid) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int tag = 0; tag < 256; tag++) begin
+          apply_status(tag_ready[c][tag], tag_poison[c][tag], 1'b0);
+        end
+      end
+    end
+    retire_final();
 
     // New entries and other producers
     foreach (new_ops[i]) begin
@@ -726,6 +1035,41 @@ module tb_issue_queue_core
     end
   endfunction
 
+  // Print the cover counts and fail a seed that misses one that applies to this queue
+  function automatic void check_covers();
+    string names[$];
+    string line;
+    names = '{
+        "poisoned bus kept",
+        "dispatch poison from bus",
+        "dispatch poison from table",
+        "clear on hit",
+        "cancel on miss",
+        "cancel on conflict",
+        "held entry returned",
+        "returned entry reselected",
+        "masked by cancel",
+        "masked by throttle",
+        "other thread beside throttle",
+        "flush of held entry",
+        "flush of returned entry"
+    };
+    if (Queue == QueueIq0 || Queue == QueueIq1) names.push_back("poisoned ALU bus");
+    if (Queue != QueueIq0) names.push_back("delayed wakeup dropped");
+    if (Queue == QueueMq) begin
+      names.push_back("load reselected after conflict");
+      names.push_back("missed load left MQ");
+      names.push_back("held load flushed");
+    end
+    line = "  covers:";
+    foreach (names[i]) begin
+      int count = covers.exists(names[i]) ? covers[names[i]] : 0;
+      line = {line, $sformatf(" %s %0d,", names[i], count)};
+      if (count == 0) report($sformatf("cover %s never reached", names[i]));
+    end
+    $display("%s", line.substr(0, line.len() - 2));
+  endfunction
+
   // Clear the model as a reset does
   function automatic void reset_model();
     ents.delete();
@@ -733,13 +1077,17 @@ module tb_issue_queue_core
     live_tags.delete();
     done_tags.delete();
     div_bus_taken.delete();
+    load_recs.delete();
     for (int c = 0; c < 2; c++) begin
       for (int tag = 0; tag < 256; tag++) begin
         tag_ready[c][tag] = 1'b1;
+        tag_poison[c][tag] = '0;
         tag_alloc[c][tag] = 1'b0;
       end
     end
     for (int t = 0; t < Threads; t++) begin
+      throttle[t] = 1'b0;
+      throttle_until[t] = cycle + 50 + pick(300);
       next_age[t] = 0;
       divide_issued[t] = 1'b0;
       divider_busy_from[t] = -1;
@@ -754,6 +1102,8 @@ module tb_issue_queue_core
   task automatic run_cycle(bit traffic);
     choose_flushes(traffic);
     drive_div_idle();
+    choose_throttle(traffic);
+    choose_apply();
     predict_select();
     choose_dispatch(traffic);
     drive_buses();
@@ -778,10 +1128,13 @@ module tb_issue_queue_core
     dispatch = '0;
     flush = '0;
     wakeup = '0;
-    foreach (ents[i]) if (!ents[i].issued) stat_reset_dropped++;
+    apply = '0;
+    poison_mask = '0;
+    stat_reset_dropped += ents.size();
     reset_model();
     repeat (2) @(negedge clk);
     rst_ni = 1'b1;
+    reset_cycle = cycle;
     #1;
   endtask
 
@@ -794,7 +1147,10 @@ module tb_issue_queue_core
     wakeup = '0;
     flush = '0;
     div_idle = '1;
+    apply = '0;
+    poison_mask = '0;
     cycle = 0;
+    reset_cycle = 0;
     wait (start);
     $display("issue queue %0d: %0d entries, %0d ports, %0d threads", Queue, Entries, NumPorts,
              Threads);
@@ -806,6 +1162,10 @@ module tb_issue_queue_core
       errors = 0;
       reported = 0;
       stat_issued = 0;
+      stat_freed = 0;
+      stat_replayed = 0;
+      stat_applied = 0;
+      covers.delete();
       stat_back_to_back = 0;
       stat_killed = 0;
       stat_flushes = 0;
@@ -820,12 +1180,13 @@ module tb_issue_queue_core
         if (c == reset_at) apply_reset();
         run_cycle(1'b1);
         if (c % 1000 == 999) begin
-          $display("  seed %0d: %0d cycles, %0d issued, %0d errors", seeds[s], c + 1, stat_issued,
-                   errors);
+          $display("  seed %0d: %0d cycles, %0d issued, %0d replayed, %0d errors", seeds[s], c + 1,
+                   stat_issued, stat_replayed, errors);
         end
       end
       drained = 0;
-      while ((ents.size() > 0 || pend.size() > 0) && drained < DrainLimit) begin
+      while ((ents.size() > 0 || pend.size() > 0 || load_recs.size() > 0) && drained < DrainLimit)
+      begin
         run_cycle(1'b0);
         drained++;
       end
@@ -833,12 +1194,12 @@ module tb_issue_queue_core
         report($sformatf("%0d entries never issued", ents.size()));
         foreach (ents[i]) begin
           $display(
-              "    stuck: thread %0d age %0d port %0d s1 %0d/%0d r%0b (ready %0b alloc %0b) s2 %0d/%0d r%0b (ready %0b alloc %0b) iss %0b",
+              "    stuck: thread %0d age %0d port %0d s1 %0d/%0d r%0b p%03b (ready %0b alloc %0b) s2 %0d/%0d r%0b p%03b (ready %0b alloc %0b) iss %0b",
               ents[i].thread, ents[i].age, ents[i].port, ents[i].src1_class, ents[i].src1,
-              ents[i].ready1, tag_ready[cls(ents[i].src1_class)][ents[i].src1], tag_alloc[cls(
-              ents[i].src1_class)][ents[i].src1], ents[i].src2_class, ents[i].src2, ents[i].ready2,
-              tag_ready[cls(ents[i].src2_class)][ents[i].src2], tag_alloc[cls(ents[i].src2_class
-              )][ents[i].src2], ents[i].issued);
+              ents[i].ready1, ents[i].poison1, tag_ready[cls(ents[i].src1_class)][ents[i].src1],
+              tag_alloc[cls(ents[i].src1_class)][ents[i].src1], ents[i].src2_class, ents[i].src2,
+              ents[i].ready2, ents[i].poison2, tag_ready[cls(ents[i].src2_class)][ents[i].src2],
+              tag_alloc[cls(ents[i].src2_class)][ents[i].src2], ents[i].issued);
         end
         foreach (live_tags[i])
         $display(
@@ -850,23 +1211,24 @@ module tb_issue_queue_core
         );
       end
       if (free != QueueCountW'(Entries)) report($sformatf("free %0d after drain", free));
-      if (stat_dispatched != stat_issued + stat_killed + stat_reset_dropped) begin
+      if (stat_dispatched != stat_freed + stat_killed + stat_reset_dropped) begin
         report($sformatf(
-               "dispatched %0d but issued %0d, killed %0d, dropped by reset %0d",
+               "dispatched %0d but freed %0d, killed %0d, dropped by reset %0d",
                stat_dispatched,
-               stat_issued,
+               stat_freed,
                stat_killed,
                stat_reset_dropped
                ));
       end
+      check_covers();
       if (stat_back_to_back == 0) report("no back-to-back issue seen");
       if (stat_flushes == 0 || stat_killed == 0) report("no flush traffic seen");
       if (stat_full == 0) report("queue never filled");
       if (Queue == QueueIq1 && stat_divides == 0) report("no divide issued");
       $display(
-          "  seed %0d: dispatched %0d issued %0d killed %0d flushes %0d back-to-back %0d full %0d max wait %0d: %s",
-          seeds[s], stat_dispatched, stat_issued, stat_killed, stat_flushes, stat_back_to_back,
-          stat_full, stat_max_wait, errors == 0 ? "PASS" : "FAIL");
+          "  seed %0d: dispatched %0d issued %0d replayed %0d statuses %0d killed %0d flushes %0d back-to-back %0d full %0d max wait %0d: %s",
+          seeds[s], stat_dispatched, stat_issued, stat_replayed, stat_applied, stat_killed,
+          stat_flushes, stat_back_to_back, stat_full, stat_max_wait, errors == 0 ? "PASS" : "FAIL");
       if (errors == 0) passed++;
       else failed++;
     end
