@@ -5,7 +5,7 @@ build=${BUILD_DIR:-$root/build/unit/issue_queue}
 threads=${YSMT_NUM_THREADS:-4}
 jobs=${JOBS:-2}
 rtl="$root/rtl/ysmt_pkg.sv $root/rtl/ysmt_select.sv $root/rtl/ysmt_issue_queue.sv"
-cluster="$root/rtl/ysmt_wakeup.sv $root/rtl/ysmt_issue_stage.sv $root/rtl/ysmt_schedule.sv"
+cluster="$root/rtl/ysmt_replay.sv $root/rtl/ysmt_wakeup.sv $root/rtl/ysmt_issue_stage.sv $root/rtl/ysmt_schedule.sv"
 mkdir -p "$build"
 total_passed=0
 total_failed=0

@@ -937,10 +937,10 @@ module tb_issue_queue_core
       end
       if (apply.valid && rec.apply_cycle == cycle) begin
         if (rec.rclass != RegNone && apply.status == LoadMiss) begin
-          pend.push_back(make_pend(rec.thread, rec.age, cycle + 1 + pick(6), BusRefill, rec.rclass,
+          pend.push_back(make_pend(rec.thread, rec.age, cycle + 1 + pick(16), BusRefill, rec.rclass,
                                    rec.tag, 1'b0, '0));
         end else if (rec.rclass != RegNone && apply.status == LoadConflict && !rec.own) begin
-          pend.push_back(make_pend(rec.thread, rec.age, cycle + 4 + pick(6), BusLoad, rec.rclass,
+          pend.push_back(make_pend(rec.thread, rec.age, cycle + 4 + pick(12), BusLoad, rec.rclass,
                                    rec.tag, 1'b0, '0));
         end
         continue;

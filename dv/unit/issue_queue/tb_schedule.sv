@@ -311,7 +311,8 @@ module tb_schedule;
   poison_t busy_poison[2][256];
 
   // LSU model: status in S+4 of every presented load, refill after a miss
-  load_status_e load_plan[int][$];
+  // Status of the first presentation of a load, later ones hit
+  load_status_e load_plan[int];
   lsu_event_t lsu_status_q[$];
   lsu_event_t lsu_refill_q[$];
 
@@ -392,7 +393,8 @@ module tb_schedule;
       // LSU receives a load in S+1 and answers in S+4, also for a load killed later
       if (issue[PortLoad].valid) begin
         lsu_event_t event_entry;
-        int key = plan_key(int'(issue[PortLoad].uop.thread), issue[PortLoad].uop.seq);
+        int key;
+        key = plan_key(int'(issue[PortLoad].uop.thread), issue[PortLoad].uop.seq);
         event_entry.due = cycle + LoadStatusDelay;
         event_entry.thread = int'(issue[PortLoad].uop.thread);
         event_entry.seq = issue[PortLoad].uop.seq;
@@ -401,8 +403,9 @@ module tb_schedule;
         event_entry.dst = issue[PortLoad].uop.dst;
         event_entry.status = LoadHit;
         event_entry.killed = 1'b0;
-        if (load_plan.exists(key) && load_plan[key].size() > 0) begin
-          event_entry.status = load_plan[key].pop_front();
+        if (load_plan.exists(key)) begin
+          event_entry.status = load_plan[key];
+          load_plan.delete(key);
         end
         lsu_status_q.push_back(event_entry);
         if (event_entry.status == LoadMiss) begin
@@ -765,7 +768,7 @@ module tb_schedule;
 
     // A load of thread 1 wakes in S+6 with the same bit and misses
     wait_until(select + 2);
-    load_plan[plan_key(1, seq_t'(seq_next[1]))].push_back(LoadMiss);
+    load_plan[plan_key(1, seq_t'(seq_next[1]))] = LoadMiss;
     send_one(make_op(1, PortLoad, UopLoad, RegInt, 8'hb8, RegNone, '0), other_seq, other_at);
     send_one(make_op(1, PortAlu0, UopAlu, RegInt, 8'hb9, RegInt, 8'hb8), seq, at);
     idle(20);
@@ -799,7 +802,7 @@ module tb_schedule;
     poison_t load_bit;
     preg_t base = (status == LoadHit) ? 8'hc0 : 8'hc8;
     settle();
-    load_plan[plan_key(0, seq_t'(seq_next[0]))].push_back(status);
+    load_plan[plan_key(0, seq_t'(seq_next[0]))] = status;
     send_one(make_op(0, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
     select = at + 1;
     load_bit = bit_of(select + WakeDelayLoad);
@@ -839,7 +842,7 @@ module tb_schedule;
     poison_t load_bit;
     preg_t base = (status == LoadHit) ? 8'hd0 : (status == LoadMiss) ? 8'hd8 : 8'he0;
     settle();
-    load_plan[plan_key(1, seq_t'(seq_next[1]))].push_back(status);
+    load_plan[plan_key(1, seq_t'(seq_next[1]))] = status;
     send_one(make_op(1, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
     select = at + 1;
     load_bit = bit_of(select + WakeDelayLoad);
@@ -919,7 +922,7 @@ module tb_schedule;
     int start = int'(replayed_count[thread]);
     preg_t base = preg_t'(8'h10 + 4 * offset + ((status == LoadMiss) ? 0 : 2));
     settle();
-    load_plan[plan_key(thread, seq_t'(seq_next[thread]))].push_back(status);
+    load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = status;
     send_one(make_op(thread, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
     select = at + 1;
     send_one(make_op(thread, PortAlu0, UopAlu, RegInt, base + 1, RegInt, base), seq, at);
@@ -927,7 +930,7 @@ module tb_schedule;
     send_flush(thread, load_seq);
     idle(16);
     expect_presented("dependent", base + 1, PortAlu0, no_cycles);
-    if (offset <= 4) expect_no_apply("killed load", select + 5);
+    if (offset <= 5) expect_no_apply("killed load", select + 5);
     if (offset <= WakeDelayLoad) expect_bus("killed load wakeup", base, BusLoad, no_cycles, no_cycles);
     else expect_bus("load wakeup", base, BusLoad, '{select + WakeDelayLoad}, '{-1});
     if (offset == 5) expect_replayed("flush in the apply cycle", thread, start, 0);
@@ -947,7 +950,7 @@ module tb_schedule;
   task automatic raise_level(int thread);
     seq_t seq;
     int at;
-    load_plan[plan_key(thread, seq_t'(seq_next[thread]))].push_back(LoadConflict);
+    load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = LoadConflict;
     send_one(make_op(thread, PortLoad, UopLoad, RegInt, 8'hf0, RegNone, '0), seq, at);
     idle(14);
   endtask
@@ -969,7 +972,7 @@ module tb_schedule;
     settle();
     expect_equal("throttle before the case", int'(replay_throttled[thread]), 1);
     start = int'(replayed_count[thread]);
-    load_plan[plan_key(thread, seq_t'(seq_next[thread]))].push_back(status);
+    load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = status;
     send_one(make_op(thread, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
     select = at + 1;
     send_one(make_op(thread, PortAlu0, UopAlu, RegInt, base + 1, RegInt, base), seq, at);
@@ -1018,7 +1021,7 @@ module tb_schedule;
                    int'(replayed_count[t]), 0);
     end
     expect_equal("throttle at level zero", int'(replay_throttled[thread]), 0);
-    load_plan[plan_key(thread, seq_t'(seq_next[thread]))].push_back(LoadConflict);
+    load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = LoadConflict;
     send_one(make_op(thread, PortLoad, UopLoad, RegInt, 8'h30, RegNone, '0), seq, at);
     select = at + 1;
     idle(12);
