@@ -207,11 +207,41 @@ Verification
 The unit testbench in ``dv/unit/issue_queue`` drives random dispatch, wakeup,
 divider and flush traffic, with a reset in mid-traffic, into one queue and
 compares every grant, every wakeup and the occupancy outputs with a reference
-model of the rules above. It also checks the progress bound, that every
-dispatched micro-op is issued exactly once or killed, and that back-to-back
-issue occurs. A directed cluster test checks the bus latencies, back-to-back
-issue across IQ0 and IQ1, and that a flush at every stage of a delayed or late
-wakeup keeps it off the bus. Run both with:
+model of the rules above. The testbench also stands in for the replay unit and
+rename. Loads on the LD bus take the bit of their cycle, a status is applied
+two cycles later (half of them hits, a quarter misses, a quarter conflicts),
+and each thread is throttled now and then. The model carries the poison of
+every source, clears and cancels it, holds issued entries and loads as the
+replay table above gives, and drops the delayed wakeups of dropped micro-ops.
+The test also checks the progress bound, that every dispatched micro-op is
+freed exactly once or killed, and that back-to-back issue occurs.
+
+A directed cluster test checks the bus latencies, back-to-back issue across
+IQ0 and IQ1, and that a flush at every stage of a delayed or late wakeup keeps
+it off the bus. It answers every load presented on the LD port with a status in
+S+4 and a miss with a REFILL completion three cycles after its status is
+applied, and it reads sources at dispatch as rename does. The replay cases
+are these.
+
+.. table:: Replay cases of the cluster test
+
+   ===========================================  ============================================
+   Case                                         Checks
+   ===========================================  ============================================
+   Poison bit of the load wakeup                Bit of four loads in a row and its reuse,
+                                                ``replay_apply_o`` of each hit
+   Poison along a chain, cleared on hit         ALU bus poison along a chain, and a later
+                                                miss with the same bit spares the chain
+   Dispatch in the shadow (hit, miss)           Dispatch in S+3, S+4 and S+5 of a load
+   Dependents on every port (three statuses)    Dropped issues on every port, no FP or MUL
+                                                bus, reselection, replayed counts, credits
+   Flush of a held load (S+2 to S+6)            Ignored status, no refill wakeup, credits
+   Throttled thread (three statuses)            Rule 12 timing, the other thread unchanged
+   Throttle set and released                    Throttle in the cycle after the conflict,
+                                                release by the decay
+   ===========================================  ============================================
+
+Run both with:
 
 .. code-block:: sh
 
@@ -220,9 +250,9 @@ wakeup keeps it off the bus. Run both with:
 
 Every run ends with a line ``N passed, N failed``. The queue tests count one test
 per named seed (1, 7, 42, 4242 and 20261220) and queue, and the cluster test one
-per directed case.
+per directed case. Both print named cover counts, and a count that stays at zero
+fails its seed or the cluster's cover test.
 
-The queue test drives no load status, so it does not exercise the poison bits,
-the poison mask or the MQ entries held until their status. Replay is exercised
-by the top-level tests ``replay_*`` and the random tests with misses and
-conflicts.
+The queue test does not check the poison that a queue puts on the wake output
+of a delayed port, which only the wakeup unit reads. The cluster test does not
+cover a micro-op issued before its thread's throttle was set.
