@@ -319,7 +319,8 @@ module tb_issue_queue_core
       foreach (throttled_waiting[t]) throttled_waiting[t] = 1'b0;
       foreach (ents[i]) begin
         if (requesting(ents[i], p) && masked(ents[i])) begin
-          if (((ents[i].poison1 | ents[i].poison2) & cancel_bit()) != '0) count_cover("masked by cancel");
+          if (((ents[i].poison1 | ents[i].poison2) & cancel_bit()) != '0)
+            count_cover("masked by cancel");
           else throttled_waiting[ents[i].thread] = 1'b1;
         end
         if (eligible(ents[i], p)) begin
@@ -336,7 +337,8 @@ module tb_issue_queue_core
       for (int t = 0; t < Threads; t++) begin
         if (throttled_waiting[t]) begin
           count_cover("masked by throttle");
-          if (winner_live[p] && ents[winner[p]].thread != t) count_cover("other thread beside throttle");
+          if (winner_live[p] && ents[winner[p]].thread != t)
+            count_cover("other thread beside throttle");
         end
       end
       // Track the progress bound per thread
@@ -645,16 +647,9 @@ module tb_issue_queue_core
           if (b == BusLoad) begin
             wakeup[b].poison = bit_of(cycle);
             if (!pend[i].fixed) begin
-              load_recs.push_back('{
-                  thread: pend[i].thread,
-                  age: pend[i].age,
-                  apply_cycle: cycle + 2,
-                  load_bit: bit_of(cycle),
-                  poison: '0,
-                  own: 1'b0,
-                  rclass: pend[i].rclass,
-                  tag: pend[i].tag
-              });
+              load_recs.push_back('{thread: pend[i].thread, age: pend[i].age,
+                                  apply_cycle: cycle + 2, load_bit: bit_of(cycle), poison: '0,
+                                  own: 1'b0, rclass: pend[i].rclass, tag: pend[i].tag});
             end
           end else if (b == BusFp && pend[i].fixed) begin
             wakeup[b].poison = pend[i].poison;
@@ -689,9 +684,9 @@ module tb_issue_queue_core
           ) == Queue && dispatch.slot[slot].port != PortNone) begin
         read_source(new_ops[k].src1_class, new_ops[k].src1, new_ops[k].ready1, new_ops[k].poison1);
         read_source(new_ops[k].src2_class, new_ops[k].src2, new_ops[k].ready2, new_ops[k].poison2);
-        dispatch.slot[slot].src1_ready = new_ops[k].ready1;
+        dispatch.slot[slot].src1_ready  = new_ops[k].ready1;
         dispatch.slot[slot].src1_poison = new_ops[k].poison1;
-        dispatch.slot[slot].src2_ready = new_ops[k].ready2;
+        dispatch.slot[slot].src2_ready  = new_ops[k].ready2;
         dispatch.slot[slot].src2_poison = new_ops[k].poison2;
         k++;
       end
@@ -764,8 +759,8 @@ module tb_issue_queue_core
       end
       if (named) keep_list.push_back(done_tags[i]);
       else begin
-        tag_alloc[cls(done_tags[i].rclass)][done_tags[i].tag] = 1'b0;
-        tag_ready[cls(done_tags[i].rclass)][done_tags[i].tag] = 1'b1;
+        tag_alloc[cls(done_tags[i].rclass)][done_tags[i].tag]  = 1'b0;
+        tag_ready[cls(done_tags[i].rclass)][done_tags[i].tag]  = 1'b1;
         tag_poison[cls(done_tags[i].rclass)][done_tags[i].tag] = '0;
       end
     end
@@ -832,16 +827,10 @@ module tb_issue_queue_core
           if (op.returned) count_cover("returned entry reselected");
           if (op.conflicted) count_cover("load reselected after conflict");
           if (op.uop_class == UopLoad) begin
-            load_recs.push_back('{
-                thread: op.thread,
-                age: op.age,
-                apply_cycle: cycle + ApplyDelay,
-                load_bit: bit_of(cycle + WakeDelayLoad),
-                poison: carried,
-                own: 1'b1,
-                rclass: op.dst_class,
-                tag: op.dst
-            });
+            load_recs.push_back('{thread: op.thread, age: op.age,
+                                apply_cycle: cycle + ApplyDelay,
+                                load_bit: bit_of(cycle + WakeDelayLoad), poison: carried,
+                                own: 1'b1, rclass: op.dst_class, tag: op.dst});
           end
           if (op.dst_class != RegNone) begin
             int lat = latency_of_port(op.port);
@@ -852,11 +841,22 @@ module tb_issue_queue_core
               divider_busy_from[op.thread] = cycle + 2;
               divider_busy_until[op.thread] = done;
               stat_divides++;
-              pend.push_back(make_pend(op.thread, op.age, done + 1, BusDiv, op.dst_class, op.dst,
-                                       1'b1, carried));
+              pend.push_back(
+                  make_pend(op.thread, op.age, done + 1, BusDiv, op.dst_class, op.dst, 1'b1, carried
+                  ));
             end else if (lat > 0) begin
-              pend.push_back(make_pend(op.thread, op.age, cycle + lat, bus_of_port(
-                                       op.port, op.uop_class), op.dst_class, op.dst, 1'b1, carried));
+              pend.push_back(make_pend(
+                             op.thread,
+                             op.age,
+                             cycle + lat,
+                             bus_of_port(
+                                 op.port, op.uop_class
+                             ),
+                             op.dst_class,
+                             op.dst,
+                             1'b1,
+                             carried
+                             ));
             end
           end else if (op.uop_class == UopDiv) begin
             divider_busy_from[op.thread]  = cycle + 2;
@@ -886,7 +886,8 @@ module tb_issue_queue_core
         stat_killed++;
         if (op.issued && !was_issued) begin
           count_cover("flush of held entry");
-          if (op.uop_class == UopLoad && cycle > op.select_cycle + 1) count_cover("held load flushed");
+          if (op.uop_class == UopLoad && cycle > op.select_cycle + 1)
+            count_cover("held load flushed");
         end
         if (op.returned) count_cover("flush of returned entry");
         continue;
@@ -894,7 +895,7 @@ module tb_issue_queue_core
       if (op.issued && !was_issued) begin
         if (cycle == op.select_cycle + 1 && ((op.poison1 | op.poison2) & cancel) != '0) begin
           // Dropped on its port: back to waiting, the divider never saw it
-          op.issued = 1'b0;
+          op.issued   = 1'b0;
           op.returned = 1'b1;
           stat_replayed++;
           count_cover("held entry returned");
@@ -937,11 +938,13 @@ module tb_issue_queue_core
       end
       if (apply.valid && rec.apply_cycle == cycle) begin
         if (rec.rclass != RegNone && apply.status == LoadMiss) begin
-          pend.push_back(make_pend(rec.thread, rec.age, cycle + 1 + pick(16), BusRefill, rec.rclass,
-                                   rec.tag, 1'b0, '0));
+          pend.push_back(
+              make_pend(
+              rec.thread, rec.age, cycle + 1 + pick(16), BusRefill, rec.rclass, rec.tag, 1'b0, '0));
         end else if (rec.rclass != RegNone && apply.status == LoadConflict && !rec.own) begin
-          pend.push_back(make_pend(rec.thread, rec.age, cycle + 4 + pick(12), BusLoad, rec.rclass,
-                                   rec.tag, 1'b0, '0));
+          pend.push_back(
+              make_pend(
+              rec.thread, rec.age, cycle + 4 + pick(12), BusLoad, rec.rclass, rec.tag, 1'b0, '0));
         end
         continue;
       end
@@ -969,7 +972,7 @@ module tb_issue_queue_core
     // Busy model: buses mark tags ready, then the status of the cycle applies
     for (int b = 0; b < NumWakeupBuses; b++) begin
       if (wakeup[b].valid) begin
-        tag_ready[cls(wakeup[b].rclass)][wakeup[b].tag] = 1'b1;
+        tag_ready[cls(wakeup[b].rclass)][wakeup[b].tag]  = 1'b1;
         tag_poison[cls(wakeup[b].rclass)][wakeup[b].tag] = wakeup[b].poison;
       end
     end
@@ -1080,9 +1083,9 @@ module tb_issue_queue_core
     load_recs.delete();
     for (int c = 0; c < 2; c++) begin
       for (int tag = 0; tag < 256; tag++) begin
-        tag_ready[c][tag] = 1'b1;
+        tag_ready[c][tag]  = 1'b1;
         tag_poison[c][tag] = '0;
-        tag_alloc[c][tag] = 1'b0;
+        tag_alloc[c][tag]  = 1'b0;
       end
     end
     for (int t = 0; t < Threads; t++) begin

@@ -26,13 +26,13 @@ module tb_schedule;
   logic [NumThreads-1:0] replay_throttled;
 
   ysmt_schedule dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_ni),
-      .dispatch_i     (dispatch),
-      .rob_alloc_i    (rob_alloc),
-      .flush_i        (flush),
-      .div_idle_i     (div_idle),
-      .cpl_i          (cpl),
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .dispatch_i        (dispatch),
+      .rob_alloc_i       (rob_alloc),
+      .flush_i           (flush),
+      .div_idle_i        (div_idle),
+      .cpl_i             (cpl),
       .load_status_i     (load_status),
       .replay_threshold_i(replay_threshold),
       .replay_decay_i    (replay_decay),
@@ -371,7 +371,7 @@ module tb_schedule;
       for (int p = 0; p < NumIssuePorts; p++) begin
         if (issue[p].valid) begin
           issue_log.push_back('{cycle, p, int'(issue[p].uop.thread), issue[p].uop.seq,
-                                issue[p].uop.dst});
+                              issue[p].uop.dst});
         end
       end
       for (int b = 0; b < NumWakeupBuses; b++) begin
@@ -425,7 +425,7 @@ module tb_schedule;
       // Rename's busy tables: buses, then the applied status, then new destinations
       for (int b = 0; b < NumWakeupBuses; b++) begin
         if (wakeup[b].valid) begin
-          busy_ready[cls_index(wakeup[b].rclass)][wakeup[b].tag] = 1'b1;
+          busy_ready[cls_index(wakeup[b].rclass)][wakeup[b].tag]  = 1'b1;
           busy_poison[cls_index(wakeup[b].rclass)][wakeup[b].tag] = wakeup[b].poison;
         end
       end
@@ -439,7 +439,7 @@ module tb_schedule;
       if (dispatch.valid) begin
         for (int slot = 0; slot < Width; slot++) begin
           if (dispatch.slot[slot].valid && dispatch.slot[slot].dst_class != RegNone) begin
-            busy_ready[cls_index(dispatch.slot[slot].dst_class)][dispatch.slot[slot].dst] = 1'b0;
+            busy_ready[cls_index(dispatch.slot[slot].dst_class)][dispatch.slot[slot].dst]  = 1'b0;
             busy_poison[cls_index(dispatch.slot[slot].dst_class)][dispatch.slot[slot].dst] = '0;
           end
         end
@@ -462,14 +462,17 @@ module tb_schedule;
         status.seq = lsu_status_q[i].seq;
         status.status = lsu_status_q[i].status;
         load_status = status;
-        if (flush_kills(lsu_status_q[i].thread, lsu_status_q[i].seq) || lsu_status_q[i].killed) begin
+        if (flush_kills(
+                lsu_status_q[i].thread, lsu_status_q[i].seq
+            ) || lsu_status_q[i].killed) begin
           count_cover("status of a killed load");
         end
       end
     end
     foreach (lsu_refill_q[i]) begin
-      if (lsu_refill_q[i].due == cycle && !flush_kills(lsu_refill_q[i].thread, lsu_refill_q[i].seq))
-      begin
+      if (lsu_refill_q[i].due == cycle && !flush_kills(
+              lsu_refill_q[i].thread, lsu_refill_q[i].seq
+          )) begin
         cpl_t refill;
         refill = '0;
         refill.valid = 1'b1;
@@ -568,7 +571,7 @@ module tb_schedule;
     end
     at = cycle;
     @(negedge clk);
-    dispatch = '0;
+    dispatch  = '0;
     rob_alloc = '0;
   endtask
 
@@ -603,7 +606,8 @@ module tb_schedule;
   function automatic void presented(preg_t dst, int port, output int cycles[$]);
     cycles.delete();
     foreach (issue_log[i]) begin
-      if (issue_log[i].dst == dst && issue_log[i].port == port) cycles.push_back(issue_log[i].cycle);
+      if (issue_log[i].dst == dst && issue_log[i].port == port)
+        cycles.push_back(issue_log[i].cycle);
     end
   endfunction
 
@@ -614,8 +618,7 @@ module tb_schedule;
   endfunction
 
   // Expect a destination presented on a port exactly in the listed cycles
-  function automatic void expect_presented(string what, preg_t dst, port_e port,
-                                           int expected[$]);
+  function automatic void expect_presented(string what, preg_t dst, port_e port, int expected[$]);
     int seen[$];
     presented(dst, int'(port), seen);
     if (seen != expected) begin
@@ -642,8 +645,8 @@ module tb_schedule;
     end
     if (seen != expected) begin
       errors++;
-      $display("  MISMATCH %s on %s: expected cycles %s seen %s", what, bus.name(),
-               list_text(expected), list_text(seen));
+      $display("  MISMATCH %s on %s: expected cycles %s seen %s", what, bus.name(), list_text(
+               expected), list_text(seen));
     end
   endfunction
 
@@ -713,8 +716,10 @@ module tb_schedule;
            || queue_free[QueueFq] != QueueCountW'(FqEntries))) begin
       @(negedge clk);
       waited++;
-      while (lsu_status_q.size() > 0 && lsu_status_q[0].due < cycle) void'(lsu_status_q.pop_front());
-      while (lsu_refill_q.size() > 0 && lsu_refill_q[0].due < cycle) void'(lsu_refill_q.pop_front());
+      while (lsu_status_q.size() > 0 && lsu_status_q[0].due < cycle)
+      void'(lsu_status_q.pop_front());
+      while (lsu_refill_q.size() > 0 && lsu_refill_q[0].due < cycle)
+      void'(lsu_refill_q.pop_front());
     end
     if (waited >= MaxSettle) begin
       errors++;
@@ -726,19 +731,20 @@ module tb_schedule;
 
   // Loads woken in four cycles in a row take the bit of their wakeup cycle
   task automatic poison_bit_case();
-    int at[4];
+    int   at [4];
     seq_t seq[4];
     settle();
     for (int i = 0; i < 4; i++) begin
-      send_one(make_op(0, PortLoad, UopLoad, RegInt, preg_t'(8'ha0 + i), RegNone, '0), seq[i], at[i]);
+      send_one(make_op(0, PortLoad, UopLoad, RegInt, preg_t'(8'ha0 + i), RegNone, '0), seq[i],
+               at[i]);
     end
     idle(10);
     for (int i = 0; i < 4; i++) begin
       int select = at[i] + 1;
       expect_bus($sformatf("load %0d wakeup", i), preg_t'(8'ha0 + i), BusLoad,
                  '{select + WakeDelayLoad}, '{int'(bit_of(select + WakeDelayLoad))});
-      expect_apply($sformatf("load %0d hit", i), select + 5, 0, seq[i], LoadHit,
-                   bit_of(select + WakeDelayLoad));
+      expect_apply($sformatf("load %0d hit", i), select + 5, 0, seq[i], LoadHit, bit_of(
+                   select + WakeDelayLoad));
     end
     finish_case("poison bit of the load wakeup");
   endtask
@@ -758,7 +764,7 @@ module tb_schedule;
     poison_t load_bit;
     settle();
     send_one(make_op(0, PortLoad, UopLoad, RegInt, 8'hb0, RegNone, '0), load_seq, at);
-    select = at + 1;
+    select   = at + 1;
     load_bit = bit_of(select + WakeDelayLoad);
     chain.push_back(make_op(0, PortAlu0, UopAlu, RegInt, 8'hb1, RegInt, 8'hb0));
     chain.push_back(make_op(0, PortAlu1, UopAlu, RegInt, 8'hb2, RegInt, 8'hb1));
@@ -804,7 +810,7 @@ module tb_schedule;
     settle();
     load_plan[plan_key(0, seq_t'(seq_next[0]))] = status;
     send_one(make_op(0, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
-    select = at + 1;
+    select   = at + 1;
     load_bit = bit_of(select + WakeDelayLoad);
     wait_until(select + 3);
     send_one(make_op(0, PortAlu0, UopAlu, RegInt, base + 1, RegInt, base), seq, at);
@@ -844,7 +850,7 @@ module tb_schedule;
     settle();
     load_plan[plan_key(1, seq_t'(seq_next[1]))] = status;
     send_one(make_op(1, PortLoad, UopLoad, RegInt, base, RegNone, '0), load_seq, at);
-    select = at + 1;
+    select   = at + 1;
     load_bit = bit_of(select + WakeDelayLoad);
     group.push_back(make_op(1, PortAlu0, UopAlu, RegInt, base + 1, RegInt, base));
     group.push_back(make_op(1, PortMdu, UopMul, RegInt, base + 2, RegInt, base));
@@ -931,11 +937,12 @@ module tb_schedule;
     idle(16);
     expect_presented("dependent", base + 1, PortAlu0, no_cycles);
     if (offset <= 5) expect_no_apply("killed load", select + 5);
-    if (offset <= WakeDelayLoad) expect_bus("killed load wakeup", base, BusLoad, no_cycles, no_cycles);
+    if (offset <= WakeDelayLoad)
+      expect_bus("killed load wakeup", base, BusLoad, no_cycles, no_cycles);
     else expect_bus("load wakeup", base, BusLoad, '{select + WakeDelayLoad}, '{-1});
     if (offset == 5) expect_replayed("flush in the apply cycle", thread, start, 0);
-    else if (offset > 5) expect_replayed("flush after the apply", thread, start,
-                                         (status == LoadConflict) ? 2 : 1);
+    else if (offset > 5)
+      expect_replayed("flush after the apply", thread, start, (status == LoadConflict) ? 2 : 1);
     else expect_replayed("flush before the status", thread, start, 0);
     if (status == LoadConflict && offset > 5) begin
       expect_presented("conflicted load", base, PortLoad, '{select + 1});
@@ -949,7 +956,7 @@ module tb_schedule;
   // Raise the replay level of a thread with conflicts until it is throttled
   task automatic raise_level(int thread);
     seq_t seq;
-    int at;
+    int   at;
     load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = LoadConflict;
     send_one(make_op(thread, PortLoad, UopLoad, RegInt, 8'hf0, RegNone, '0), seq, at);
     idle(14);
@@ -1006,11 +1013,11 @@ module tb_schedule;
 
   // A conflict raises the level and the throttle follows in the next cycle
   task automatic throttle_timing_case();
-    int thread = NumThreads - 1;
+    int   thread = NumThreads - 1;
     seq_t seq;
-    int at;
-    int select;
-    int start;
+    int   at;
+    int   select;
+    int   start;
     settle();
     replay_threshold = 16'd0;
     replay_decay = '1;
@@ -1026,10 +1033,11 @@ module tb_schedule;
     select = at + 1;
     idle(12);
     expect_replayed("conflict", thread, start, 1);
-    expect_equal("throttle before the conflict", throttled_log[select + 5][thread], 0);
-    expect_equal("throttle after the conflict", throttled_log[select + 6][thread], 1);
+    expect_equal("throttle before the conflict", throttled_log[select+5][thread], 0);
+    expect_equal("throttle after the conflict", throttled_log[select+6][thread], 1);
     for (int t = 0; t < NumThreads; t++) begin
-      if (t != thread) expect_equal($sformatf("thread %0d throttle", t), throttled_log[select + 6][t], 0);
+      if (t != thread)
+        expect_equal($sformatf("thread %0d throttle", t), throttled_log[select+6][t], 0);
     end
 
     // With a decay of one every presented micro-op lowers the level
@@ -1056,11 +1064,11 @@ module tb_schedule;
     refill_driven = 1'b0;
     for (int c = 0; c < 2; c++) begin
       for (int tag = 0; tag < 256; tag++) begin
-        busy_ready[c][tag] = 1'b1;
+        busy_ready[c][tag]  = 1'b1;
         busy_poison[c][tag] = '0;
       end
     end
-    cycle = 0;
+    cycle  = 0;
     passed = 0;
     failed = 0;
     errors = 0;
