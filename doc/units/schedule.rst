@@ -236,6 +236,8 @@ are these.
    Dependents on every port (three statuses)    Dropped issues on every port, no FP or MUL
                                                 bus, reselection, replayed counts, credits
    Flush of a held load (S+2 to S+6)            Ignored status, no refill wakeup, credits
+   Sequence number reused after a flush         The killed load's status is not applied to
+                                                the new load with its number
    Throttled thread (three statuses)            Rule 12 timing, the other thread unchanged
    Throttle set and released                    Throttle in the cycle after the conflict,
                                                 release by the decay

@@ -953,6 +953,38 @@ module tb_schedule;
     finish_case($sformatf("flush in S+%0d of a held %s", offset, status.name()));
   endtask
 
+  // A load after a flush takes the killed load's sequence number before that status is due
+  task automatic seq_reuse_case();
+    int thread = NumThreads - 1;
+    op_desc_t group[$];
+    seq_t seqs[$];
+    seq_t load_seq;
+    int at;
+    int select;
+    int start = int'(replayed_count[thread]);
+    settle();
+    load_plan[plan_key(thread, seq_t'(seq_next[thread]))] = LoadMiss;
+    send_one(make_op(thread, PortLoad, UopLoad, RegInt, 8'h38, RegNone, '0), load_seq, at);
+    select = at + 1;
+    wait_until(select + 2);
+    send_flush(thread, load_seq);
+
+    // The new load and its dependent dispatch in S+3 of the killed load
+    group.push_back(make_op(thread, PortLoad, UopLoad, RegInt, 8'h3a, RegNone, '0));
+    group.push_back(make_op(thread, PortAlu0, UopAlu, RegInt, 8'h3b, RegInt, 8'h3a));
+    send_group(group, seqs, at);
+    idle(16);
+    expect_equal("new load sequence number", int'(seqs[0]), int'(load_seq));
+    expect_presented("killed load", 8'h38, PortLoad, '{select + 1});
+    expect_presented("new load", 8'h3a, PortLoad, '{select + 5});
+    expect_presented("dependent of the new load", 8'h3b, PortAlu0, '{select + 9});
+    expect_no_apply("killed load", select + 5);
+    expect_apply("new load", select + 9, thread, load_seq, LoadHit, bit_of(select + 7));
+    expect_bus("killed load refill", 8'h38, BusRefill, no_cycles, no_cycles);
+    expect_replayed("sequence number reuse", thread, start, 0);
+    finish_case("sequence number of a killed load reused before its status");
+  endtask
+
   // Raise the replay level of a thread with conflicts until it is throttled
   task automatic raise_level(int thread);
     seq_t seq;
@@ -1118,6 +1150,7 @@ module tb_schedule;
     flush_held_case(5, LoadMiss);
     flush_held_case(6, LoadMiss);
     flush_held_case(6, LoadConflict);
+    seq_reuse_case();
     throttle_case(LoadHit);
     throttle_case(LoadMiss);
     throttle_case(LoadConflict);
