@@ -222,7 +222,8 @@ Every run ends with a line ``N passed, N failed``. The queue tests count one tes
 per named seed (1, 7, 42, 4242 and 20261220) and queue, and the cluster test one
 per directed case.
 
-The queue test drives no load status, so it does not exercise the poison bits,
-the poison mask or the MQ entries held until their status. Replay is exercised
-by the top-level tests ``replay_*`` and the random tests with misses and
-conflicts.
+A load now holds its MQ entry until its status is applied, and the replay unit
+asserts that a status comes for every presented load. A queue or cluster test
+that presents loads must therefore drive ``replay_apply_i`` or
+``load_status_i`` as the LSU would. Replay is also exercised by the top-level
+tests ``replay_*`` and by the random tests with misses and conflicts.
