@@ -197,8 +197,9 @@ payload mux hang off the loop and do not feed it.
 The loop is measured by ``make synth`` on IQ0 alone, inside a harness that
 feeds its ALU0 and ALU/BR wakeup buses back from its own grants. The synthesis
 chapter gives the flow, the figures and what they leave out. Before placement
-the path from a ready flop back to a ready flop arrives at 1439 ps, with 1651 ps
-of slack at 3.125 ns. In the engine the ALU buses also reach the other three
+the path from a ready flop back to a ready flop arrives at 1435 ps, with 1655 ps
+of slack at 3.125 ns, with the replay clear, cancel and poison mask in place
+(``make synth-ysmt_issue_queue``). In the engine the ALU buses also reach the other three
 queues and rename, which adds fanout buffering to the bus segment of the loop.
 
 Verification
