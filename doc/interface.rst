@@ -141,14 +141,22 @@ Rename rules seen at the channel
 One thread is renamed per cycle. The thread is chosen a cycle ahead among the
 eligible threads. A thread is eligible when it presents a group, it is running,
 no recovery of it is in progress, no serializing micro-op of it is in flight,
-its redirect log has room, and the first micro-op of its group fits its
-allowances. Among eligible threads the one with the fewest micro-ops in flight
-wins, and ties go to a rotating pointer.
+its redirect log has room, and the first micro-op of its group fits its own
+allowances, which include its shares (see "Shares, modes and throttles").
+Among eligible threads the one with the fewest micro-ops in flight wins, and
+ties go to a rotating pointer. In static mode the rotating pointer alone
+decides.
+
+When a thread's whole group is taken, its next micro-op is not presented yet
+when the next choice is made. The thread is then eligible when every resource
+that the group just taken needed still has room. If its next micro-op needs
+something else that has no room, the thread admits nothing in that cycle, and
+it is not chosen again until its first micro-op fits.
 
 The engine takes the longest prefix of the group that fits. A prefix ends
 before a micro-op that does not fit the free registers of its class, the
-reorder buffer, its issue queue or the store queue credits, and before a second
-branch or jump. A serializing micro-op is taken alone and only when its thread
+reorder buffer, its issue queue, the store queue credits or its shares, and
+before a second branch or jump. A serializing micro-op is taken alone and only when its thread
 has nothing in flight, and nothing younger of its thread is taken until it has
 retired.
 
@@ -547,6 +555,10 @@ Field           Width  Meaning
 ``retired``     32     Instructions retired since reset
 ``issued``      32     Micro-ops issued since reset
 ``replayed``    32     Replayed issues since reset
+``replay_``     1      The thread is replay-throttled
+``throttled``
+``miss_``       1      The thread is miss-throttled
+``throttled``
 ==============  =====  ====================================================
 
 Registers
@@ -569,8 +581,8 @@ Register                       Offset  Type  Fields
 ``REPLAY_DECAY``               0x010   RW    [15:0] replay throttle decay
 ``THREAD_CTRL(T)``             0x100   WO    [0] park, [1] wake, [2] kill, [3] start
                                + 32T
-``THREAD_STATE(T)``            0x104   RO    [1:0] state
-                               + 32T
+``THREAD_STATE(T)``            0x104   RO    [1:0] state, [2] miss throttled,
+                               + 32T         [3] replay throttled
 ``THREAD_START_LO(T)``         0x108   RW    Start pc bits 31:0
                                + 32T
 ``THREAD_START_HI(T)``         0x10C   RW    Start pc bits 63:32
@@ -598,17 +610,17 @@ Register                        Offset                       Type  Fields
 ``SHARE(T,R)``                  0x200 + 32T + 4R             RW    [8:0] minimum, [24:16] cap
 ==============================  ===========================  ====  ==========================================
 
-==  ============  ==========  ================  =====================
-R   Resource      Pool        Reset minimum     Reset cap
-==  ============  ==========  ================  =====================
-0   ROB entries   256         32                160
-1   IQ0 entries   24          3                 15
-2   IQ1 entries   24          3                 15
-3   MQ entries    32          4                 20
-4   FQ entries    24          3                 15
-5   Integer regs  131         16                83
-6   FP regs       64          8                 40
-==  ============  ==========  ================  =====================
+==  ============  ==========  ================  =====================  ==========================
+R   Resource      Pool        Reset minimum     Reset cap              Occupancy of a thread
+==  ============  ==========  ================  =====================  ==========================
+0   ROB entries   256         32                160                    Four for every ROB row held
+1   IQ0 entries   24          3                 15                     ``iq0_count``
+2   IQ1 entries   24          3                 15                     ``iq1_count``
+3   MQ entries    32          4                 20                     ``mq_count``
+4   FQ entries    24          3                 15                     ``fq_count``
+5   Integer regs  131         16                83                     ``int_regs``
+6   FP regs       64          8                 40                     ``fp_regs``
+==  ============  ==========  ================  =====================  ==========================
 
 The register pools are the renaming registers, the physical registers beyond
 those that hold the architectural state of the threads. The reset minimum is
@@ -616,14 +628,101 @@ an eighth of the pool and the reset cap is the pool less the minimums of the
 other threads. In the two-thread build the same rule gives the reset values
 from its own pools.
 
-A write to ``SHARE(T,R)`` whose minimum exceeds its cap, whose cap exceeds
-the pool, or that would make the minimums of all threads for R exceed the pool
-is answered with ``apb_pslverr_o`` and changes nothing. A new minimum or cap
-applies to allocations from the cycle after the write. A thread above a new
-cap keeps what it holds and allocates nothing of that resource until it has
-drained below the cap. Nothing is flushed.
+The last column names the field of ``status_o`` that counts the occupancy,
+except for the ROB. The reorder buffer is allocated in rows of four entries,
+each row owned by one thread, and its entries sit in the bank given by the
+low two bits of their sequence number. A thread holds every row from the one
+under its head to the one under its tail, so a thread whose oldest micro-op
+in flight has sequence number h and whose next micro-op will have sequence
+number t holds ``ceil(t/4) - floor(h/4)`` rows, even when it is empty. Its
+ROB occupancy is four times that number. A group that fits in the room left
+in the thread's tail row takes no ROB units, and a group that opens a new row
+takes four.
+
+Allocation rule
+~~~~~~~~~~~~~~~
+
+For every resource R, a group of thread T that takes k units of R is admitted
+in R1 only when both conditions hold:
+
+* ``occupancy(T,R) + k <= cap(T,R)``
+* ``free(R) - k >= unmet(U,R)`` summed over every other thread U that is running,
+  where ``unmet(U,R)`` is ``minimum(U,R) - occupancy(U,R)`` when positive and
+  zero otherwise, and ``free(R)`` is the pool less the occupancy of all threads
+
+The occupancy in the rule counts every group taken in an earlier cycle,
+including the groups still in R1 and R2, which do not show in ``status_o``
+yet. Units released in the cycle before R1 can be counted as still held, so
+the engine may refuse a unit that was freed one cycle earlier. Parked and
+stopped threads reserve nothing, and their minimums are lent to the running
+threads. A thread counts as running in R1 of cycle c when ``status_o[T].state``
+is ``ThreadRunning`` in cycle c-1. When a thread is woken or started, its
+minimum is reserved at once under that rule, and a lender that holds more than
+the free pool allows can allocate nothing of that resource until it has drained
+to it. Nothing is flushed to return a lent unit.
+
+The rule adds to the physical limits of the rename rules above (free
+registers in the candidate buffer, free ROB rows, queue entries and store-queue
+credits). It never reserves a fixed amount for a group in flight, so every unit
+up to the cap can be used. For example, a thread whose IQ0 cap is four can
+still keep four IQ0 entries filled.
+
+Writing shares
+~~~~~~~~~~~~~~
+
+``SHARE(T,R)`` reads the stored minimum and cap with zeros in the other bits.
+Offsets 0x21C + 32T and the share registers of threads beyond ``NumThreads``
+are unmapped. A write whose minimum exceeds its cap, whose cap exceeds the
+pool, or that would make the minimums of all threads for R exceed the pool is
+answered with ``apb_pslverr_o`` and changes nothing. Bits outside the two
+fields are ignored.
+
+A new minimum or cap applies to groups taken in R1 from the second cycle after
+the APB access phase of the write. A thread above a new cap keeps what it
+holds and allocates nothing of that resource until it has drained below the
+cap. Nothing is flushed. A cap of zero stops a thread at its first micro-op
+that needs the resource, and a ROB cap below four stops it once its tail row
+is full.
+
+Static mode
+~~~~~~~~~~~
 
 ``MODE`` bit 0 selects static mode. In static mode the minimum and the cap of
-every thread are a quarter of every pool, and the share registers keep their
-values but are ignored. Switching the mode applies to later allocations in
-the same way as a share write.
+every thread are a quarter of every pool (64 ROB entries, 6 IQ0, 6 IQ1, 8 MQ,
+6 FQ, 32 integer and 16 FP registers in the full build), and the share
+registers keep their values but are ignored. Every choice among threads is
+round-robin:
+
+==================  ==============================================================
+Choice              Static mode
+==================  ==============================================================
+Rename              The first eligible thread at or after a pointer that moves past
+                    every chosen thread. Micro-ops in flight are not compared
+Select              The rotating thread pointer of each port, as in dynamic mode
+Commit              The first committable thread at or after a pointer that moves
+                    past every committing thread. A pending kill still goes first
+Walk-back           Threads waiting for the walker are served in round-robin order,
+                    as in dynamic mode
+==================  ==============================================================
+
+A thread's eligibility depends only on its own allowances, so no limit and no
+priority of a thread depends on another thread's occupancy. Switching the mode
+takes effect like a share write, for later allocations only. A thread above its
+new cap drains and nothing is flushed.
+
+Miss throttle
+~~~~~~~~~~~~~
+
+A thread is miss-throttled while the micro-op at the head of its reorder
+buffer is a load whose applied status was ``LoadMiss`` and that has not
+completed, and for 16 cycles after the last cycle in which that held. The
+status counts from the cycle after the replay unit applies it (S+5 of the
+load). A miss-throttled thread uses its minimum as its cap for every
+resource, so it cannot grow past its minimums but keeps what it holds. The
+throttle is shown in ``status_o[T].miss_throttled`` and in ``THREAD_STATE(T)``
+bit 2, one cycle after the cycle that decides it, and it takes effect on the
+allowances from the cycle after that. In static mode the minimum equals the
+cap, so the throttle changes nothing there.
+
+``THREAD_STATE(T)`` bit 3 shows the replay throttle, ``status_o[T].replay_throttled``,
+which is described with the replayed issues above.
