@@ -19,8 +19,13 @@ module ysmt_commit_recovery
     output logic         [NumThreads-1:0][ RobBankW-1:0] rob_tail_room_o,
     output thread_mask_t                                 thread_block_o,
 
-    // Completions
-    input cpl_t [NumCplPorts-1:0] cpl_i,
+    // Completions and applied load status
+    input cpl_t          [NumCplPorts-1:0] cpl_i,
+    input replay_apply_t                   replay_apply_i,
+
+    // Mode and miss throttle
+    input  logic                  mode_static_i,
+    output logic [NumThreads-1:0] miss_throttled_o,
 
     // Interrupts and thread control
     input  logic          [NumThreads-1:0] irq_i,
@@ -45,10 +50,6 @@ module ysmt_commit_recovery
 
   localparam int unsigned CplBranch = int'(PortAluBr);
 
-  // Static mode is not wired up yet, so commit uses the dynamic choice
-  logic static_mode;
-  assign static_mode = 1'b0;
-
   // Thread queues
   seq_t [NumThreads-1:0] head;
   seq_t [NumThreads-1:0] tail;
@@ -62,6 +63,7 @@ module ysmt_commit_recovery
   logic [NumThreads-1:0][Width-1:0] win_mispredict;
   logic [NumThreads-1:0][Width-1:0] win_serialize;
   logic [NumThreads-1:0][Width-1:0] win_wfi;
+  logic [NumThreads-1:0][Width-1:0] win_missed;
 
   // Commit read port
   thread_t commit_thread;
@@ -148,12 +150,14 @@ module ysmt_commit_recovery
       .cpl_i              (cpl_i),
       .flush_i            (flush_o),
       .cpl_branch_accept_o(cpl_branch_accept),
+      .replay_apply_i     (replay_apply_i),
       .win_complete_o     (win_complete),
       .win_exception_o    (win_exception),
       .win_refetch_o      (win_refetch),
       .win_mispredict_o   (win_mispredict),
       .win_serialize_o    (win_serialize),
       .win_wfi_o          (win_wfi),
+      .win_missed_o       (win_missed),
       .commit_thread_i    (commit_thread),
       .commit_valid_i     (commit_valid),
       .commit_count_i     (commit_count),
@@ -189,7 +193,7 @@ module ysmt_commit_recovery
   ysmt_rob_commit u_rob_commit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .static_mode_i     (static_mode),
+      .static_mode_i     (mode_static_i),
       .head_i            (head),
       .tail_i            (tail),
       .sq_next_i         (sq_next),
@@ -199,6 +203,7 @@ module ysmt_commit_recovery
       .win_mispredict_i  (win_mispredict),
       .win_serialize_i   (win_serialize),
       .win_wfi_i         (win_wfi),
+      .win_missed_i      (win_missed),
       .limit_valid_i     (limit_valid),
       .limit_seq_i       (limit_seq),
       .irq_pending_i     (irq_pending),
@@ -237,7 +242,8 @@ module ysmt_commit_recovery
       .rec_cause_o       (rec_cause),
       .rec_seq_o         (rec_seq),
       .rec_sq_idx_o      (rec_sq_idx),
-      .commit_release_o  (commit_release_o)
+      .commit_release_o  (commit_release_o),
+      .miss_throttled_o  (miss_throttled_o)
   );
 
   // Retire port

@@ -17,22 +17,24 @@ module ysmt_dispatch
     input  fe_uop_t [NumThreads-1:0][Width-1:0] fe_group_i,
     output count_t  [NumThreads-1:0]            fe_accept_o,
 
-    // Occupancy and thread state
+    // Occupancy, thread state and mode
     input thread_mask_t                                   thread_block_i,
     input logic         [NumThreads-1:0][  RobCountW-1:0] rob_count_i,
-    input logic         [     RobRowW:0]                  rob_free_rows_i,
-    input logic         [NumThreads-1:0][   RobBankW-1:0] rob_tail_room_i,
-    input logic         [ NumQueues-1:0][QueueCountW-1:0] queue_free_i,
     input logic         [           2:0][QueueCountW-1:0] alu_port_load_i,
-    input count_t                                         int_free_next_i,
-    input count_t                                         fp_free_next_i,
-    input logic                                           int_free_any_i,
-    input logic                                           fp_free_any_i,
+    input flush_t       [NumThreads-1:0]                  flush_i,
+    input logic                                           mode_static_i,
 
-    // Flushes and store-queue credits
-    input flush_t     [NumThreads-1:0] flush_i,
-    input sq_rewind_t [NumThreads-1:0] sq_rewind_i,
-    input logic       [NumThreads-1:0] sq_release_i,
+    // Allowances of this R1 and room in the next one
+    input count_t [NumThreads-1:0]                rob_allow_i,
+    input count_t [NumThreads-1:0]                int_allow_i,
+    input count_t [NumThreads-1:0]                fp_allow_i,
+    input count_t [NumThreads-1:0]                store_allow_i,
+    input count_t [NumThreads-1:0][NumQueues-1:0] queue_allow_i,
+    input logic   [NumThreads-1:0]                rob_room_i,
+    input logic   [NumThreads-1:0]                int_room_i,
+    input logic   [NumThreads-1:0]                fp_room_i,
+    input logic   [NumThreads-1:0]                store_room_i,
+    input logic   [NumThreads-1:0][NumQueues-1:0] queue_room_i,
 
     // Admitted group in R1
     output logic                r1_valid_o,
@@ -44,9 +46,8 @@ module ysmt_dispatch
     output logic    [Width-1:0] r1_fp_dst_o,
     output count_t              r1_int_alloc_o,
     output count_t              r1_fp_alloc_o,
-
-    // Store index of the next store of each thread, for R2
-    output sq_idx_t [NumThreads-1:0] sq_tail_o
+    output count_t              r1_store_o,
+    output count_t [NumQueues-1:0] r1_queue_o
 );
 
   localparam int unsigned NumAluPorts = 3;
@@ -139,43 +140,20 @@ module ysmt_dispatch
     return fits;
   endfunction
 
-  // Every resource has room, for a thread whose next micro-op is not known yet
-  function automatic logic room_any(room_t room);
-    return room.rob && room.int_regs && room.fp_regs && room.store && (&room.queue_entries);
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clamp a remaining count to 0..Width
-  function automatic count_t clamp_allow(logic signed [QueueCountW+1:0] remaining);
-    count_t allow;
-    if (remaining < 0) begin
-      allow = '0;
-    end else if (remaining > (QueueCountW + 2)'(Width)) begin
-      allow = count_t'(Width);
-    end else begin
-      allow = count_t'(remaining);
-    end
-    return allow;
-  endfunction
-
-  // Chosen thread, allowances, R2 summary, ALU order, pointers
+  // Chosen thread, R2 summary, ALU order, pointers
   logic sel_valid_q;
   thread_t sel_thread_q;
   thread_t rotate_q;
-  allow_t [NumThreads-1:0] allow_q;
-  allow_t [NumThreads-1:0] allow_d;
+  thread_mask_t serial_allow_q;
   port_e [NumAluPorts-1:0] alu_order_q;
   port_e [NumAluPorts-1:0] alu_order_d;
   logic r2_valid_q;
   thread_t r2_thread_q;
   count_t r2_count_q;
-  count_t [NumQueues-1:0] r2_queue_q;
-  count_t r2_store_q;
   count_t [NumAluPorts-1:0] r2_alu_q;
   thread_mask_t serial_q;
-  sq_idx_t [NumThreads-1:0] sq_tail_q;
-  sq_idx_t [NumThreads-1:0] sq_head_q;
 
   // Read the chosen thread's group
   thread_t r1_thread;
@@ -217,7 +195,14 @@ module ysmt_dispatch
   logic [Width-1:0] accept;
   count_t accept_count;
 
-  assign allow = allow_q[r1_thread];
+  always_comb begin
+    allow.rob = rob_allow_i[r1_thread];
+    allow.int_regs = int_allow_i[r1_thread];
+    allow.fp_regs = fp_allow_i[r1_thread];
+    allow.queue_entries = queue_allow_i[r1_thread];
+    allow.store = store_allow_i[r1_thread];
+    allow.serial = serial_allow_q[r1_thread];
+  end
 
   always_comb begin
     count_t int_sum;
@@ -296,6 +281,8 @@ module ysmt_dispatch
   assign r1_port_o = port;
   assign r1_int_alloc_o = take_int;
   assign r1_fp_alloc_o = take_fp;
+  assign r1_store_o = take_store;
+  assign r1_queue_o = take_queue;
 
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
@@ -331,20 +318,6 @@ module ysmt_dispatch
     end
   end
 
-  // Count the R1 group's ALU bindings as presented, to keep admission off this path
-  count_t [NumAluPorts-1:0] present_alu;
-
-  always_comb begin
-    present_alu = '0;
-    for (int slot = 0; slot < Width; slot++) begin
-      for (int alu = 0; alu < NumAluPorts; alu++) begin
-        if (present[slot] && port[slot] == port_e'(alu)) begin
-          present_alu[alu] = present_alu[alu] + count_t'(1);
-        end
-      end
-    end
-  end
-
   // Order the ALU ports for the next group, lowest load first
   always_comb begin
     small_diff_t take_diff;
@@ -353,7 +326,7 @@ module ysmt_dispatch
     for (int alu = 0; alu < NumAluPorts; alu++) begin
       position = 0;
       for (int other = 0; other < NumAluPorts; other++) begin
-        take_diff = small_diff_t'(present_alu[other]) - small_diff_t'(present_alu[alu]);
+        take_diff = small_diff_t'(take_alu[other]) - small_diff_t'(take_alu[alu]);
         if (load_diff[alu][other] > take_diff || (load_diff[alu][other] == take_diff &&
                                                   AluTieRank[other] < AluTieRank[alu])) begin
           position++;
@@ -363,87 +336,27 @@ module ysmt_dispatch
     end
   end
 
-  // Take the R2 group off the registered counts
-  typedef logic signed [QueueCountW+1:0] left_t;
-
-  logic [NumThreads-1:0][RobBankW-1:0] r2_room;
-  logic [RobRowW+1:0] r2_rows;
-  left_t [NumQueues-1:0] queue_left;
-  left_t [NumThreads-1:0] store_left;
-  thread_mask_t serial_left;
+  // Serializing micro-ops need an empty thread and nothing in R1 or R2
+  thread_mask_t serial_allow_d;
+  room_t [NumThreads-1:0] room_d;
 
   always_comb begin
-    sq_idx_t outstanding;
-    r2_room = rob_tail_room_i;
-    r2_rows = (RobRowW + 2)'(rob_free_rows_i);
-    if (r2_valid_q) begin
-      if (RobCountW'(r2_count_q) > RobCountW'(r2_room[r2_thread_q])) begin
-        r2_rows = r2_rows - (RobRowW + 2)'(1);
-      end
-      r2_room[r2_thread_q] = r2_room[r2_thread_q] - RobBankW'(r2_count_q);
-    end
-    for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
-      queue_left[queue_id] = left_t'(queue_free_i[queue_id]) - left_t'(r2_queue_q[queue_id]);
-    end
     for (int thread = 0; thread < NumThreads; thread++) begin
-      outstanding = sq_tail_q[thread] - sq_head_q[thread];
-      store_left[thread] = left_t'(SqEntries) - left_t'(outstanding);
-      if (r2_valid_q && r2_thread_q == ThreadW'(thread)) begin
-        store_left[thread] = store_left[thread] - left_t'(r2_store_q);
-      end
-      serial_left[thread] = rob_count_i[thread] == '0 &&
-          !(r2_valid_q && r2_thread_q == ThreadW'(thread));
+      serial_allow_d[thread] = rob_count_i[thread] == '0 &&
+          !(r2_valid_q && r2_thread_q == ThreadW'(thread)) &&
+          !(r1_valid_o && r1_thread == ThreadW'(thread));
     end
   end
 
-  // Take the R1 group off them for the next cycle's allowances
-  logic r1_new_row;
-  logic [RobRowW+1:0] rows_left;
-  room_t [NumThreads-1:0] room_d;
-
-  assign r1_new_row = r1_valid_o && RobCountW'(accept_count) > RobCountW'(r2_room[r1_thread]);
-  assign rows_left  = r2_rows - (RobRowW + 2)'(r1_new_row);
-
+  // Gather next-cycle room
   always_comb begin
-    logic [RobBankW-1:0] room;
-    count_t store_take;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      logic r1_here;
-      r1_here = r1_valid_o && r1_thread == ThreadW'(thread);
-
-      // Reorder buffer
-      room = r2_room[thread] - (r1_here ? RobBankW'(accept_count) : '0);
-      if (rows_left[RobRowW+1]) begin
-        allow_d[thread].rob = '0;
-      end else if (rows_left != '0) begin
-        allow_d[thread].rob = count_t'(Width);
-      end else begin
-        allow_d[thread].rob = count_t'(room);
-      end
-      room_d[thread].rob = (!r2_rows[RobRowW+1] && r2_rows > (RobRowW + 2)'(r1_new_row)) ||
-          room != '0;
-
-      // Free registers
-      allow_d[thread].int_regs = int_free_next_i;
-      allow_d[thread].fp_regs = fp_free_next_i;
-      room_d[thread].int_regs = int_free_any_i;
-      room_d[thread].fp_regs = fp_free_any_i;
-
-      // Issue queues
-      for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
-        allow_d[thread].queue_entries[queue_id] =
-            clamp_allow(queue_left[queue_id] - left_t'(take_queue[queue_id]));
-        room_d[thread].queue_entries[queue_id] = queue_left[queue_id] > left_t'(take_queue[queue_id]);
-      end
-
-      // Store-queue credits
-      store_take = r1_here ? take_store : '0;
-      allow_d[thread].store = clamp_allow(store_left[thread] - left_t'(store_take));
-      room_d[thread].store = store_left[thread] > left_t'(store_take);
-
-      // Serializing micro-ops need an empty thread
-      allow_d[thread].serial = serial_left[thread] && !r1_here;
-      room_d[thread].serial = allow_d[thread].serial;
+      room_d[thread].rob = rob_room_i[thread];
+      room_d[thread].int_regs = int_room_i[thread];
+      room_d[thread].fp_regs = fp_room_i[thread];
+      room_d[thread].queue_entries = queue_room_i[thread];
+      room_d[thread].store = store_room_i[thread];
+      room_d[thread].serial = serial_allow_d[thread];
     end
   end
 
@@ -459,6 +372,18 @@ module ysmt_dispatch
     for (int thread = 0; thread < NumThreads; thread++) begin
       serial_d[thread] = serial_set[thread] || (serial_q[thread] && !(rob_count_i[thread] == '0 &&
           !(r2_valid_q && r2_thread_q == ThreadW'(thread))));
+    end
+  end
+
+  // Predict the next micro-op of a fully taken group from the needs of the group
+  need_t group_need;
+
+  always_comb begin
+    group_need = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (accept[slot]) begin
+        group_need = group_need | need[slot];
+      end
     end
   end
 
@@ -482,7 +407,7 @@ module ysmt_dispatch
       eligible[thread] = fe_valid_i[thread] && fe_count_i[thread] != '0 &&
           !thread_block_i[thread] && !flush_i[thread].valid && !serial_d[thread] &&
           (known ? need_fits(uop_need(first, uop_port(first, alu_order_d[0])), room_d[thread]) :
-          room_any(room_d[thread]));
+          need_fits(group_need, room_d[thread]));
     end
   end
 
@@ -541,7 +466,10 @@ module ysmt_dispatch
           same = !diff_over[thread][other] && !diff_under[thread][other] &&
               diff_low[thread][other] == '0;
         end
-        prefer[thread][other] = fewer || (same && distance[thread] <= distance[other]);
+        prefer[thread][other] = distance[thread] <= distance[other];
+        if (!mode_static_i) begin
+          prefer[thread][other] = fewer || (same && prefer[thread][other]);
+        end
       end
     end
     choice = '0;
@@ -558,60 +486,31 @@ module ysmt_dispatch
     end
   end
 
-  // Update store-queue indices
-  logic r2_dispatch;
-  sq_idx_t [NumThreads-1:0] sq_tail_d;
-  sq_idx_t [NumThreads-1:0] sq_head_d;
-
-  assign r2_dispatch = r2_valid_q && !flush_i[r2_thread_q].valid;
-
-  always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      sq_tail_d[thread] = sq_tail_q[thread];
-      if (sq_rewind_i[thread].valid) begin
-        sq_tail_d[thread] = sq_rewind_i[thread].sq_idx;
-      end else if (r2_dispatch && r2_thread_q == ThreadW'(thread)) begin
-        sq_tail_d[thread] = sq_tail_q[thread] + SqIdxW'(r2_store_q);
-      end
-      sq_head_d[thread] = sq_head_q[thread] + SqIdxW'(sq_release_i[thread]);
-    end
-  end
-
-  assign sq_tail_o = sq_tail_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
       sel_thread_q <= '0;
       rotate_q <= '0;
-      allow_q <= '0;
+      serial_allow_q <= '0;
       alu_order_q <= {PortAluBr, PortAlu1, PortAlu0};
       r2_valid_q <= 1'b0;
       r2_thread_q <= '0;
       r2_count_q <= '0;
-      r2_queue_q <= '0;
-      r2_store_q <= '0;
       r2_alu_q <= '0;
       serial_q <= '0;
-      sq_tail_q <= '0;
-      sq_head_q <= '0;
     end else begin
       sel_valid_q  <= eligible != '0;
       sel_thread_q <= choice;
       if (eligible != '0) begin
         rotate_q <= (32'(choice) == NumThreads - 1) ? '0 : choice + ThreadW'(1);
       end
-      allow_q <= allow_d;
+      serial_allow_q <= serial_allow_d;
       alu_order_q <= alu_order_d;
       r2_valid_q <= r1_valid_o;
       r2_thread_q <= r1_thread;
       r2_count_q <= accept_count;
-      r2_queue_q <= take_queue;
-      r2_store_q <= take_store;
       r2_alu_q <= take_alu;
       serial_q <= serial_d;
-      sq_tail_q <= sq_tail_d;
-      sq_head_q <= sq_head_d;
     end
   end
 
@@ -628,8 +527,6 @@ module ysmt_dispatch
     `YSMT_ASSERT(AcceptOnlyChosen,
                  fe_accept_o[thread] != '0 |-> sel_valid_q && sel_thread_q == ThreadW'(thread))
     `YSMT_ASSERT(NoAcceptOnFlush, flush_i[thread].valid |-> fe_accept_o[thread] == '0)
-    `YSMT_ASSERT(StoresWithinQueue,
-                 sq_idx_t'(sq_tail_q[thread] - sq_head_q[thread]) <= sq_idx_t'(SqEntries))
   end
 
   for (genvar queue_id = 0; queue_id < NumQueues; queue_id++) begin : gen_queue_check

@@ -5,6 +5,7 @@ rtl/ysmt_free_list.sv
 rtl/ysmt_busy_table.sv
 rtl/ysmt_map_table.sv
 rtl/ysmt_checkpoint.sv
+rtl/ysmt_partition.sv
 rtl/ysmt_dispatch.sv
 rtl/ysmt_rename.sv
 rtl/ysmt_rename_dispatch.sv

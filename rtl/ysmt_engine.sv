@@ -81,6 +81,17 @@ module ysmt_engine
   logic [NumThreads-1:0][31:0] issued_count;
   logic [NumThreads-1:0][31:0] replayed_count;
 
+  // Shares, mode and throttles
+  logic mode_static;
+  thread_shares_t [NumThreads-1:0] shares;
+  logic [NumThreads-1:0] miss_throttled;
+  logic [NumThreads-1:0] replay_throttled;
+  replay_apply_t replay_apply;
+
+  // The replay unit is not built yet, so no load status is applied and nothing is throttled
+  assign replay_apply = '0;
+  assign replay_throttled = '0;
+
   // Rename and dispatch
   ysmt_rename_dispatch u_rename_dispatch (
       .clk_i           (clk_i),
@@ -95,8 +106,13 @@ module ysmt_engine
       .rob_tail_room_i (rob_tail_room),
       .rob_alloc_i     (rob_alloc),
       .queue_free_i    (queue_free),
+      .queue_count_i   (queue_count),
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
+      .mode_static_i   (mode_static),
+      .shares_i        (shares),
+      .thread_state_i  (thread_state),
+      .miss_throttled_i(miss_throttled),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -120,6 +136,9 @@ module ysmt_engine
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
       .cpl_i           (cpl_i),
+      .replay_apply_i  (replay_apply),
+      .mode_static_i   (mode_static),
+      .miss_throttled_o(miss_throttled),
       .irq_i           (irq_i),
       .trap_vector_i   (trap_vector_i),
       .thread_ctrl_i   (thread_ctrl),
@@ -168,6 +187,10 @@ module ysmt_engine
       .retire_i        (retire_o),
       .issue_i         (issue_o),
       .thread_state_i  (thread_state),
+      .miss_throttled_i(miss_throttled),
+      .replay_throttled_i(replay_throttled),
+      .mode_static_o   (mode_static),
+      .shares_o        (shares),
       .thread_ctrl_o   (thread_ctrl),
       .retired_count_o (retired_count),
       .issued_count_o  (issued_count),
@@ -190,8 +213,8 @@ module ysmt_engine
       status_o[thread].retired   = retired_count[thread];
       status_o[thread].issued    = issued_count[thread];
       status_o[thread].replayed  = replayed_count[thread];
-      status_o[thread].replay_throttled = 1'b0;
-      status_o[thread].miss_throttled = 1'b0;
+      status_o[thread].replay_throttled = replay_throttled[thread];
+      status_o[thread].miss_throttled = miss_throttled[thread];
     end
   end
 

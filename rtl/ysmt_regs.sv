@@ -20,7 +20,11 @@ module ysmt_regs
     input retire_t       [NumRetireSlots-1:0] retire_i,
     input issue_t        [ NumIssuePorts-1:0] issue_i,
     input thread_state_e [    NumThreads-1:0] thread_state_i,
+    input logic          [    NumThreads-1:0] miss_throttled_i,
+    input logic          [    NumThreads-1:0] replay_throttled_i,
 
+    output logic                                mode_static_o,
+    output thread_shares_t [NumThreads-1:0]       shares_o,
     output thread_ctrl_t [NumThreads-1:0]       thread_ctrl_o,
     output logic         [NumThreads-1:0][31:0] retired_count_o,
     output logic         [NumThreads-1:0][31:0] issued_count_o,
@@ -42,6 +46,8 @@ module ysmt_regs
   localparam logic [4:0] ThreadRetired = 5'h10;
   localparam logic [4:0] ThreadIssued = 5'h14;
   localparam logic [4:0] ThreadReplayed = 5'h18;
+  localparam logic [11:0] ShareBase = 12'h200;
+  localparam int unsigned ShareFieldW = 16;
   localparam logic [15:0] ReplayThresholdReset = 16'd24;
   localparam logic [15:0] ReplayDecayReset = 16'd16;
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
@@ -62,6 +68,13 @@ module ysmt_regs
   logic         [   ThreadW-1:0]       thread_sel;
   logic         [           4:0]       thread_offset;
   logic                                thread_hit;
+  logic                                share_window;
+  logic                                share_hit;
+  thread_t                             share_thread;
+  resource_e                           share_resource;
+  share_t                              share_new;
+  logic                                share_refused;
+  thread_shares_t [NumThreads-1:0]     shares_q;
   logic         [          31:0]       read_data;
   logic                                address_error;
   logic                                write_error;
@@ -76,6 +89,30 @@ module ysmt_regs
   assign thread_sel = ThreadW'((apb_paddr_i - ThreadBase) >> ThreadStrideW);
   assign thread_hit = thread_window && apb_paddr_i[1:0] == 2'b00 && thread_offset <= ThreadReplayed;
 
+  // Decode a share register and check a write against its pool
+  assign share_window = apb_paddr_i >= ShareBase &&
+      apb_paddr_i < ShareBase + 12'(NumThreads << ThreadStrideW);
+  assign share_thread = ThreadW'((apb_paddr_i - ShareBase) >> ThreadStrideW);
+  assign share_resource = resource_e'(apb_paddr_i[ThreadStrideW-1:2]);
+  assign share_hit = share_window && apb_paddr_i[1:0] == 2'b00 &&
+      32'(apb_paddr_i[ThreadStrideW-1:2]) < NumResources;
+  assign share_new.minimum = apb_pwdata_i[ShareW-1:0];
+  assign share_new.cap = apb_pwdata_i[ShareFieldW+:ShareW];
+
+  always_comb begin
+    logic [ShareW+ThreadW:0] minimum_sum;
+    minimum_sum = (ShareW + ThreadW + 1)'(share_new.minimum);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (thread_t'(thread) != share_thread) begin
+        minimum_sum = minimum_sum +
+            (ShareW + ThreadW + 1)'(shares_q[thread][share_resource].minimum);
+      end
+    end
+    share_refused = share_new.minimum > share_new.cap ||
+        share_new.cap > resource_pool(share_resource) ||
+        minimum_sum > (ShareW + ThreadW + 1)'(resource_pool(share_resource));
+  end
+
   // Read mux and error decode
   always_comb begin
     read_data = '0;
@@ -85,7 +122,12 @@ module ysmt_regs
       unique case (thread_offset)
         ThreadCtrl: write_error = 1'b0;
         ThreadState: begin
-          read_data   = {30'd0, thread_state_i[thread_sel]};
+          read_data = {
+            28'd0,
+            replay_throttled_i[thread_sel],
+            miss_throttled_i[thread_sel],
+            thread_state_i[thread_sel]
+          };
           write_error = 1'b1;
         end
         ThreadStartLo: read_data = start_pc_q[thread_sel][31:0];
@@ -101,6 +143,10 @@ module ysmt_regs
         ThreadReplayed: write_error = 1'b1;
         default: address_error = 1'b1;
       endcase
+    end else if (share_hit) begin
+      read_data[ShareW-1:0] = shares_q[share_thread][share_resource].minimum;
+      read_data[ShareFieldW+:ShareW] = shares_q[share_thread][share_resource].cap;
+      write_error = share_refused;
     end else begin
       unique case (apb_paddr_i)
         AddrId: begin
@@ -130,12 +176,20 @@ module ysmt_regs
       replay_threshold_q <= ReplayThresholdReset;
       replay_decay_q <= ReplayDecayReset;
       start_pc_q <= '0;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        for (int resource = 0; resource < NumResources; resource++) begin
+          shares_q[thread][resource] <= share_reset(resource_e'(resource));
+        end
+      end
     end else if (write && !address_error && !write_error) begin
       if (thread_hit && thread_offset == ThreadStartLo) begin
         start_pc_q[thread_sel][31:0] <= apb_pwdata_i;
       end
       if (thread_hit && thread_offset == ThreadStartHi) begin
         start_pc_q[thread_sel][63:32] <= apb_pwdata_i;
+      end
+      if (share_hit) begin
+        shares_q[share_thread][share_resource] <= share_new;
       end
       if (!thread_hit && apb_paddr_i == AddrMode) begin
         mode_static_q <= apb_pwdata_i[0];
@@ -169,6 +223,8 @@ module ysmt_regs
   end
 
   assign thread_ctrl_o = thread_ctrl_q;
+  assign mode_static_o = mode_static_q;
+  assign shares_o = shares_q;
 
   // Count retirements and issues of this cycle per thread
   logic [NumThreads-1:0][RetireCountW-1:0] retired_now;

@@ -26,8 +26,15 @@ module ysmt_rename_dispatch
 
     // Issue queues and wakeup
     input logic    [     NumQueues-1:0][QueueCountW-1:0] queue_free_i,
+    input logic    [NumThreads-1:0][NumQueues-1:0][QueueCountW-1:0] queue_count_i,
     input logic    [               2:0][QueueCountW-1:0] alu_port_load_i,
     input wakeup_t [NumWakeupBuses-1:0]                  wakeup_i,
+
+    // Shares, mode and throttles
+    input logic                            mode_static_i,
+    input thread_shares_t [NumThreads-1:0] shares_i,
+    input thread_state_e  [NumThreads-1:0] thread_state_i,
+    input logic           [NumThreads-1:0] miss_throttled_i,
 
     // Recovery and commit
     input flush_t        [NumThreads-1:0] flush_i,
@@ -58,7 +65,21 @@ module ysmt_rename_dispatch
   logic [Width-1:0] r1_fp_dst;
   count_t r1_int_alloc;
   count_t r1_fp_alloc;
+  count_t r1_store;
+  count_t [NumQueues-1:0] r1_queue;
   sq_idx_t [NumThreads-1:0] sq_tail;
+
+  // Allowances and room
+  count_t [NumThreads-1:0] rob_allow;
+  count_t [NumThreads-1:0] int_allow;
+  count_t [NumThreads-1:0] fp_allow;
+  count_t [NumThreads-1:0] store_allow;
+  count_t [NumThreads-1:0][NumQueues-1:0] queue_allow;
+  logic [NumThreads-1:0] rob_room;
+  logic [NumThreads-1:0] int_room;
+  logic [NumThreads-1:0] fp_room;
+  logic [NumThreads-1:0] store_room;
+  logic [NumThreads-1:0][NumQueues-1:0] queue_room;
 
   // Free lists
   preg_t [Width-1:0] int_cand;
@@ -120,17 +141,19 @@ module ysmt_rename_dispatch
       .fe_accept_o    (fe_accept_o),
       .thread_block_i (thread_block_i),
       .rob_count_i    (rob_count_i),
-      .rob_free_rows_i(rob_free_rows_i),
-      .rob_tail_room_i(rob_tail_room_i),
-      .queue_free_i   (queue_free_i),
       .alu_port_load_i(alu_port_load_i),
-      .int_free_next_i(int_cand_next),
-      .fp_free_next_i (fp_cand_next),
-      .int_free_any_i (int_cand_any),
-      .fp_free_any_i  (fp_cand_any),
       .flush_i        (flush_i),
-      .sq_rewind_i    (sq_rewind_i),
-      .sq_release_i   (sq_release_i),
+      .mode_static_i  (mode_static_i),
+      .rob_allow_i    (rob_allow),
+      .int_allow_i    (int_allow),
+      .fp_allow_i     (fp_allow),
+      .store_allow_i  (store_allow),
+      .queue_allow_i  (queue_allow),
+      .rob_room_i     (rob_room),
+      .int_room_i     (int_room),
+      .fp_room_i      (fp_room),
+      .store_room_i   (store_room),
+      .queue_room_i   (queue_room),
       .r1_valid_o     (r1_valid),
       .r1_thread_o    (r1_thread),
       .r1_count_o     (r1_count),
@@ -140,7 +163,50 @@ module ysmt_rename_dispatch
       .r1_fp_dst_o    (r1_fp_dst),
       .r1_int_alloc_o (r1_int_alloc),
       .r1_fp_alloc_o  (r1_fp_alloc),
-      .sq_tail_o      (sq_tail)
+      .r1_store_o     (r1_store),
+      .r1_queue_o     (r1_queue)
+  );
+
+  // Allowances, shares and store credits
+  ysmt_partition u_partition (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mode_static_i   (mode_static_i),
+      .shares_i        (shares_i),
+      .thread_state_i  (thread_state_i),
+      .miss_throttled_i(miss_throttled_i),
+      .rob_count_i     (rob_count_i),
+      .rob_free_rows_i (rob_free_rows_i),
+      .rob_tail_room_i (rob_tail_room_i),
+      .queue_free_i    (queue_free_i),
+      .queue_count_i   (queue_count_i),
+      .int_regs_i      (int_regs_o),
+      .fp_regs_i       (fp_regs_o),
+      .int_free_next_i (int_cand_next),
+      .fp_free_next_i  (fp_cand_next),
+      .int_free_any_i  (int_cand_any),
+      .fp_free_any_i   (fp_cand_any),
+      .flush_i         (flush_i),
+      .sq_rewind_i     (sq_rewind_i),
+      .sq_release_i    (sq_release_i),
+      .r1_valid_i      (r1_valid),
+      .r1_thread_i     (r1_thread),
+      .r1_count_i      (r1_count),
+      .r1_int_i        (r1_int_alloc),
+      .r1_fp_i         (r1_fp_alloc),
+      .r1_store_i      (r1_store),
+      .r1_queue_i      (r1_queue),
+      .rob_allow_o     (rob_allow),
+      .int_allow_o     (int_allow),
+      .fp_allow_o      (fp_allow),
+      .store_allow_o   (store_allow),
+      .queue_allow_o   (queue_allow),
+      .rob_room_o      (rob_room),
+      .int_room_o      (int_room),
+      .fp_room_o       (fp_room),
+      .store_room_o    (store_room),
+      .queue_room_o    (queue_room),
+      .sq_tail_o       (sq_tail)
   );
 
   // Rename stages

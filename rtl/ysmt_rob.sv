@@ -21,9 +21,13 @@ module ysmt_rob
     output sq_idx_t [NumThreads-1:0]                sq_next_o,
 
     // Completions
-    input  cpl_t   [NumCplPorts-1:0] cpl_i,
-    input  flush_t [ NumThreads-1:0] flush_i,
-    output logic                     cpl_branch_accept_o,
+    input  cpl_t          [NumCplPorts-1:0] cpl_i,
+    input  flush_t        [ NumThreads-1:0] flush_i,
+    output logic                            cpl_branch_accept_o,
+    // The poison field does not concern the reorder buffer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  replay_apply_t                   replay_apply_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Head window of every thread, slot 0 at the head
     output logic [NumThreads-1:0][Width-1:0] win_complete_o,
@@ -32,6 +36,7 @@ module ysmt_rob
     output logic [NumThreads-1:0][Width-1:0] win_mispredict_o,
     output logic [NumThreads-1:0][Width-1:0] win_serialize_o,
     output logic [NumThreads-1:0][Width-1:0] win_wfi_o,
+    output logic [NumThreads-1:0][Width-1:0] win_missed_o,
 
     // Commit read port and head advance
     input  thread_t                commit_thread_i,
@@ -125,6 +130,7 @@ module ysmt_rob
   cause_t [RobEntries-1:0] cause_q;
   logic [RobEntries-1:0] refetch_q;
   logic [RobEntries-1:0] mispredict_q;
+  logic [RobEntries-1:0] missed_q;
 
   // Row holding a position of a thread
   function automatic rob_row_t ring_row(thread_t thread, ring_idx_t ring_idx);
@@ -220,6 +226,23 @@ module ysmt_rob
           cpl_i[port].rob_idx[RobBankW-1:0] == cpl_i[port].seq[RobBankW-1:0] &&
           offset < count && !seq_killed(flush_i[cpl_i[port].thread], cpl_i[port].seq);
     end
+  end
+
+  // Mark a live load whose applied status is a miss
+  logic miss_accept;
+
+  always_comb begin
+    rob_row_t row;
+    seq_t offset;
+    seq_t count;
+    row = replay_apply_i.rob_idx[RobIdxW-1:RobBankW];
+    offset = replay_apply_i.seq - head_q[replay_apply_i.thread];
+    count = tail_q[replay_apply_i.thread] - head_q[replay_apply_i.thread];
+    miss_accept = replay_apply_i.valid && replay_apply_i.status == LoadMiss &&
+        owner_valid_q[row] && owner_thread_q[row] == replay_apply_i.thread &&
+        owner_row_seq_q[row] == replay_apply_i.seq[SeqW-1:RobBankW] &&
+        replay_apply_i.rob_idx[RobBankW-1:0] == replay_apply_i.seq[RobBankW-1:0] &&
+        offset < count && !seq_killed(flush_i[replay_apply_i.thread], replay_apply_i.seq);
   end
 
   // Look up the rows under the head of every thread, one per bank, from registered state
@@ -374,6 +397,7 @@ module ysmt_rob
       cause_q <= '0;
       refetch_q <= '0;
       mispredict_q <= '0;
+      missed_q <= '0;
     end else begin
       for (int port = 0; port < NumCplPorts; port++) begin
         if (cpl_accept[port]) begin
@@ -384,6 +408,9 @@ module ysmt_rob
           mispredict_q[cpl_i[port].rob_idx] <= cpl_i[port].mispredict;
         end
       end
+      if (miss_accept) begin
+        missed_q[replay_apply_i.rob_idx] <= 1'b1;
+      end
       for (int bank = 0; bank < RobBanks; bank++) begin
         if (bank_write[bank]) begin
           // Micro-ops bound to no port complete at dispatch
@@ -392,6 +419,7 @@ module ysmt_rob
           cause_q[entry_idx(bank_row[bank], bank_t'(bank))] <= bank_uop[bank].cause;
           refetch_q[entry_idx(bank_row[bank], bank_t'(bank))] <= 1'b0;
           mispredict_q[entry_idx(bank_row[bank], bank_t'(bank))] <= 1'b0;
+          missed_q[entry_idx(bank_row[bank], bank_t'(bank))] <= 1'b0;
         end
       end
     end
@@ -405,6 +433,7 @@ module ysmt_rob
     win_mispredict_o = '0;
     win_serialize_o = '0;
     win_wfi_o = '0;
+    win_missed_o = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int bank = 0; bank < RobBanks; bank++) begin
         bank_t slot;
@@ -417,6 +446,7 @@ module ysmt_rob
         win_mispredict_o[thread][slot] = mispredict_q[idx];
         win_serialize_o[thread][slot] = serialize_q[idx];
         win_wfi_o[thread][slot] = wfi_q[idx];
+        win_missed_o[thread][slot] = missed_q[idx];
       end
     end
   end

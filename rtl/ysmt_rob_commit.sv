@@ -23,6 +23,7 @@ module ysmt_rob_commit
     input logic [NumThreads-1:0][Width-1:0] win_mispredict_i,
     input logic [NumThreads-1:0][Width-1:0] win_serialize_i,
     input logic [NumThreads-1:0][Width-1:0] win_wfi_i,
+    input logic [NumThreads-1:0][Width-1:0] win_missed_i,
 
     // Recovery state
     input logic  [NumThreads-1:0] limit_valid_i,
@@ -71,11 +72,16 @@ module ysmt_rob_commit
     output sq_idx_t                rec_sq_idx_o,
 
     // Old registers of the committed group
-    output preg_release_t [Width-1:0] commit_release_o
+    output preg_release_t [Width-1:0] commit_release_o,
+
+    // Miss throttle of every thread
+    output logic [NumThreads-1:0] miss_throttled_o
 );
 
   localparam int unsigned PassW = $clog2(CommitPassLimit + NumThreads + 1);
   localparam cause_t IrqCause = cause_t'(11);
+  localparam int unsigned MissHold = 16;
+  localparam int unsigned MissHoldW = $clog2(MissHold + 1);
 
   typedef logic [WidthCountW-1:0] weight_t;
 
@@ -284,6 +290,40 @@ module ysmt_rob_commit
       end
     end
   end
+
+  // Hold the miss throttle while a missed load waits at the head and for a while after
+  logic [NumThreads-1:0] head_miss;
+  logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_q;
+  logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d;
+  logic [NumThreads-1:0] miss_throttled_q;
+  logic [NumThreads-1:0] miss_throttled_d;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      head_miss[thread] = tail_i[thread] != head_i[thread] && win_missed_i[thread][0] &&
+          !win_complete_i[thread][0];
+      miss_throttled_d[thread] = head_miss[thread] || miss_hold_q[thread] != '0;
+      if (head_miss[thread]) begin
+        miss_hold_d[thread] = MissHoldW'(MissHold);
+      end else if (miss_hold_q[thread] != '0) begin
+        miss_hold_d[thread] = miss_hold_q[thread] - MissHoldW'(1);
+      end else begin
+        miss_hold_d[thread] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_hold_q <= '0;
+      miss_throttled_q <= '0;
+    end else begin
+      miss_hold_q <= miss_hold_d;
+      miss_throttled_q <= miss_throttled_d;
+    end
+  end
+
+  assign miss_throttled_o = miss_throttled_q;
 
 `ifndef SYNTHESIS
   // Expected head of every thread after the commits seen so far

@@ -97,9 +97,23 @@ thread is chosen in this order:
 
 The pointer moves to the thread after every winner. A committable head therefore
 waits at most ``CommitPassLimit + NumThreads - 1`` cycles (six with four
-threads) unless a kill is pending. In static mode the first committable thread
-from the pointer wins. The unit has the input for this, and the cluster ties it
-low until the mode register is wired.
+threads) unless a kill is pending. In static mode (``mode_static_i``, from
+``MODE`` bit 0) the first committable thread from the pointer wins, so the
+choice never depends on the length of another thread's prefix. Kills still go
+first in static mode.
+
+Miss throttle
+-------------
+
+Every entry has a missed bit, cleared at dispatch and set when
+``replay_apply_i`` reports ``LoadMiss`` for it. The report is accepted under
+the same checks as a completion (row owner, row position, bank, window, no
+flush of the same cycle). ``ysmt_rob_commit`` reads the bit in slot 0 of each
+head window. While the head is present, missed and not complete, a per-thread
+counter is loaded with 16, and otherwise it counts down to zero.
+``miss_throttled_o[T]`` is registered and is high in the cycle after either
+holds, so it stays high for 16 cycles after the missed load completes or
+leaves the head. Rename reads it to use the thread's minimums as its caps.
 
 .. table:: Commit pipeline
 
@@ -261,9 +275,10 @@ Test              Seed  Traffic
 ``exceptions``    41    Exceptions, refetches and interrupts
 ``control``       53    Kills, starts, parks, wakes, serializing micro-ops and WFI
 ``pressure``      67    Long latencies that fill the reorder buffer
-``control``       79    As above with ``+static=1``, which forces the static-mode choice
+``control``       79    As above with ``+static=1``, which drives ``mode_static_i`` high
+``headrace``      83    Head events decided in the cycle of an ALU/BR completion
+``headrace``      89    As above on another seed
 ================  ====  ===================================================================
 
-All seven runs pass at 20,000 cycles in both builds, with assertions on. The
-static-mode run forces the tie-off inside the cluster, because no register drives
-it yet.
+The testbench ties ``replay_apply_i`` low, so the miss throttle is not
+exercised by the unit test.

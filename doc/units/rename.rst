@@ -9,8 +9,9 @@ of the second stage. It is built from these units:
 ========================  ====================================================
 Unit                      Job
 ========================  ====================================================
-``ysmt_dispatch``         Thread choice, admission, allowances, store credits,
-                          serialization, port binding
+``ysmt_dispatch``         Thread choice, admission, serialization, port binding
+``ysmt_partition``        Allowances from the physical limits and the shares,
+                          store credits
 ``ysmt_rename``           R1 map reads and allocation, R2 ready bits,
                           checkpoint and dispatch
 ``ysmt_map_table``        Integer and FP map per thread
@@ -49,33 +50,40 @@ Thread choice
 
 A thread is eligible for the next cycle when the front end presents a group for
 it, ``thread_block_i`` is low, no flush of it is in progress, no serializing
-micro-op of it is in flight, and its next micro-op fits the allowances that will
-be used in the next cycle. For the thread in R1 the next micro-op is the first
-one not taken this cycle. When R1 takes the whole group, the next micro-op is not
-known yet, so the thread is eligible only while every allowance is at least one.
-A chosen thread therefore always admits at least one micro-op, with one
-exception: a serializing micro-op that arrives right after a fully taken group
-costs one empty rename cycle.
+micro-op of it is in flight, and its next micro-op fits its own allowances for
+the next cycle. For the thread in R1 the next micro-op is the first one not
+taken this cycle. When R1 takes the whole group, the next micro-op is not
+known yet, and the thread is eligible while every resource that the taken
+group needed has room (its queues, register classes, store credits and the
+ROB). The guess is wrong only when the next micro-op needs something the group
+did not, and then that cycle admits nothing. From the next cycle the first
+micro-op is presented, so the thread is not chosen again until it fits. A
+lone thread therefore renames in every cycle even when some resource it does
+not use is full.
 
 Among the eligible threads the one with the fewest micro-ops in flight wins
 (``rob_count_i`` plus its micro-ops in R1 and R2). Ties go to the first thread at
 or after a rotating pointer, which moves past every winner. The order of threads
-is kept in one preference matrix, so that a round-robin order for static mode
-replaces only that matrix.
+is kept in one preference matrix. In static mode (``mode_static_i``) the matrix
+holds the pointer order alone, so the choice is round-robin among the eligible
+threads, and eligibility depends only on the thread's own allowances.
 
 Admission
 ---------
 
 R1 compares the group's running counts with allowances of 0 to 4 per resource,
-registered one cycle earlier. Each allowance is computed from registered
-occupancy minus what the groups in R1 and R2 already took, with no fixed reserve.
+registered one cycle earlier by ``ysmt_partition``. Each allowance is the
+smaller of a physical allowance and a share allowance, both computed from
+registered occupancy minus what the groups in R1 and R2 already took, with no
+fixed reserve.
 
 ===================  ====================================================================
-Resource             Allowance for the next cycle
+Resource             Physical allowance for the next cycle
 ===================  ====================================================================
 Integer, FP regs     Candidates in the free list's buffer after this cycle, capped at 4
-ROB                  4 when a free row remains after placing the R2 and R1 groups,
-                     otherwise the room left in the thread's tail row
+ROB                  4 when a free row remains after placing the R2 and R1 groups and
+                     the share allows a new row, otherwise the room left in the
+                     thread's tail row
 Each issue queue     ``queue_free_i[q]`` minus the R2 and R1 writes to q, 0 to 4
 Store credits        ``SqEntries`` minus stores dispatched and not released, minus the
                      thread's stores in R2 and R1, 0 to 4
@@ -84,16 +92,37 @@ Serialization        The thread has an empty ROB and nothing in R1 or R2
 
 The prefix also ends before a second branch or jump, before a serializing
 micro-op in any slot but the first, and after a serializing micro-op in slot 0.
-Every allowance is the same for all threads today except ROB, store credits and
-serialization. Per-thread shares are to be applied as a minimum with these pool
-allowances when they are computed, so admission itself does not change.
+
+Shares
+------
+
+The share allowance applies the allocation rule of the interface chapter to
+the seven resources of every thread. ``ysmt_partition`` computes it in two
+parts so that the R1 group enters only at the end:
+
+#. From registers, for every thread U and resource R: the occupancy ``held``
+   (the status count plus U's group in R2; the register counts already hold
+   it), the units U keeps from the pool (``held`` raised to its minimum when U
+   is running) and U's shortfall below its minimum. For every thread T this
+   gives the room under its cap and the room in the pool after every other
+   thread's kept units, both saturated to 0..8.
+#. Late, from the R1 group's counts: T's own group is subtracted from both
+   rooms. Another thread's group reduces T's pool room only by the part of it
+   that exceeds that thread's shortfall, because the shortfall was already
+   kept for it.
+
+The ROB occupancy is four units per row held, from ``rob_count_i`` and
+``rob_tail_room_i``, and a group takes four units when it opens a row. The
+effective minimum and cap are the share registers, a quarter of every pool in
+static mode, and a miss-throttled thread uses its minimum as its cap. The
+thread state comes from ``thread_state_i``, so a parked or stopped thread keeps
+nothing beyond what it holds.
 
 Ports are bound in R1. The k-th ALU micro-op of a group goes to the k-th port of
 an order of ALU0, ALU1 and ALU/BR (wrapping after three), sorted by
 ``alu_port_load_i`` plus the ALU micro-ops bound in the R2 group and in the
-group presented in R1, ties in that order. The R1 group is counted as presented
-rather than as admitted to keep admission off the thread-choice path, which
-only makes the order approximate when a group is cut short. Branches, jumps and serializing micro-ops go to ALU/BR. A micro-op with a
+R1 group as admitted, ties in that order. The order is registered, so admission
+of the same cycle does not wait for it. Branches, jumps and serializing micro-ops go to ALU/BR. A micro-op with a
 front-end exception is renamed without a destination and goes to ``PortNone``.
 
 Map tables

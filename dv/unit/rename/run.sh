@@ -7,7 +7,7 @@ out=build/rename/cluster
 mkdir -p "$out"
 small=(+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8)
 files=(rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_free_list.sv rtl/ysmt_busy_table.sv
-  rtl/ysmt_map_table.sv rtl/ysmt_checkpoint.sv rtl/ysmt_dispatch.sv rtl/ysmt_rename.sv
+  rtl/ysmt_map_table.sv rtl/ysmt_checkpoint.sv rtl/ysmt_partition.sv rtl/ysmt_dispatch.sv rtl/ysmt_rename.sv
   rtl/ysmt_rename_dispatch.sv dv/unit/rename/tb_rename.sv)
 status=0
 

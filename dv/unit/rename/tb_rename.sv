@@ -30,6 +30,9 @@ module tb_rename;
   cp_release_t cp_release;
   sq_rewind_t [NumThreads-1:0] sq_rewind;
   logic [NumThreads-1:0] sq_release;
+  logic [NumThreads-1:0][NumQueues-1:0][QueueCountW-1:0] queue_count;
+  thread_shares_t [NumThreads-1:0] shares;
+  thread_state_e [NumThreads-1:0] thread_state;
 
   // Responses
   count_t [NumThreads-1:0] fe_accept;
@@ -50,8 +53,13 @@ module tb_rename;
       .rob_tail_room_i (rob_tail_room),
       .rob_alloc_i     (rob_alloc),
       .queue_free_i    (queue_free),
+      .queue_count_i   (queue_count),
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
+      .mode_static_i   (1'b0),
+      .shares_i        (shares),
+      .thread_state_i  (thread_state),
+      .miss_throttled_i('0),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -66,6 +74,64 @@ module tb_rename;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Shares that never bind, or uneven shares for the share case
+  bit uneven_shares;
+
+  always_comb begin
+    queue_count = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      thread_state[thread] = ThreadRunning;
+      for (int resource = 0; resource < NumResources; resource++) begin
+        share_count_t pool;
+        pool = resource_pool(resource_e'(resource));
+        shares[thread][resource].minimum = '0;
+        shares[thread][resource].cap = pool;
+        if (uneven_shares) begin
+          shares[thread][resource].minimum = (thread == 0) ? pool >> 2 : pool >> 4;
+          shares[thread][resource].cap = (thread == 0) ? pool : (thread == 3) ? pool >> 2 : pool >> 1;
+        end
+      end
+    end
+  end
+
+  // Check caps and the kept minimums of the register and ROB shares
+  int renamed_by[NumThreads];
+
+  function automatic void check_shares();
+    int held[3][NumThreads];
+    int total[3];
+    int shortfall[3];
+    int pools[3];
+    resource_e kinds[3];
+    kinds = '{ResIntReg, ResFpReg, ResRob};
+    total = '{0, 0, 0};
+    shortfall = '{0, 0, 0};
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      held[0][thread] = int'(int_regs[thread]);
+      held[1][thread] = int'(fp_regs[thread]);
+      held[2][thread] = 4 * ((rob[thread].size() + 3) / 4);
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      pools[kind] = int'(resource_pool(kinds[kind]));
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        int cap;
+        int minimum;
+        cap = int'(shares[thread][kinds[kind]].cap);
+        minimum = int'(shares[thread][kinds[kind]].minimum);
+        total[kind] += held[kind][thread];
+        if (held[kind][thread] < minimum) shortfall[kind] += minimum - held[kind][thread];
+        if (held[kind][thread] > cap) begin
+          report($sformatf("thread %0d above its cap of resource %0d", thread, kinds[kind]), cap,
+                 held[kind][thread]);
+        end
+      end
+      if (pools[kind] - total[kind] < shortfall[kind]) begin
+        report($sformatf("free units of resource %0d below the unmet minimums", kinds[kind]),
+               shortfall[kind], pools[kind] - total[kind]);
+      end
+    end
+  endfunction
 
   // Reorder-buffer model entry
   typedef struct {
@@ -600,6 +666,7 @@ module tb_rename;
       int count = 0;
       for (int slot = 0; slot < Width; slot++) count += dispatch.slot[slot].valid;
       renamed += count;
+      renamed_by[dispatch.thread] += count;
       tail_seq[dispatch.thread] = (tail_seq[dispatch.thread] + count) % SeqSpace;
       for (int slot = 0; slot < Width; slot++) begin
         if (dispatch.slot[slot].valid && dispatch.slot[slot].uop_class == UopStore &&
@@ -639,6 +706,7 @@ module tb_rename;
     #1;
     cycle++;
     check_maps();
+    if (uneven_shares && rst_n) check_shares();
     drive_neighbours();
   endtask
 
@@ -727,6 +795,8 @@ module tb_rename;
     no_cp_branches = 0;
     r2_squashes = 0;
     renamed = 0;
+    renamed_by = '{default: 0};
+    uneven_shares = 1'b0;
     idle_rate = 10;
     tight_queues = 1'b1;
     apply_reset();
@@ -787,6 +857,22 @@ module tb_rename;
       exception_rate = 5;
       repeat (3000) step();
       drain_and_check("threads");
+
+      // Every thread under uneven shares, checked every cycle
+      begin_test("shares", seeds[index], '1);
+      uneven_shares = 1'b1;
+      branch_rate = 20;
+      mispredict_rate = 3;
+      quick_mispredict = 10;
+      exception_rate = 2;
+      repeat (3000) step();
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (renamed_by[thread] < 300) begin
+          report($sformatf("micro-ops of thread %0d renamed under its share", thread), 300,
+                 renamed_by[thread]);
+        end
+      end
+      drain_and_check("shares");
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -97,6 +97,8 @@ module tb_rob;
   retire_t [NumRetireSlots-1:0] retire;
   rf_read_t [NumRetireSlots-1:0] rf_read;
   xlen_t [NumRetireSlots-1:0] rf_read_data;
+  logic static_mode = 1'b0;
+  logic [NumThreads-1:0] miss_throttled;
 
   ysmt_commit_recovery u_dut (
       .clk_i           (clk),
@@ -108,6 +110,9 @@ module tb_rob;
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
       .cpl_i           (cpl),
+      .replay_apply_i  ('0),
+      .mode_static_i   (static_mode),
+      .miss_throttled_o(miss_throttled),
       .irq_i           (irq),
       .trap_vector_i   (trap_vector),
       .thread_ctrl_i   (thread_ctrl),
@@ -1195,8 +1200,7 @@ module tb_rob;
     rng_state = 64'h2545_F491_4F6C_DD1D ^ (64'(seed) << 20) ^ 64'(seed);
     set_mix(test_name);
     if ($value$plusargs("static=%d", static_choice) && static_choice != 0) begin
-      // Static mode has no register behind it yet, so force the cluster's tie-off
-      force u_dut.static_mode = 1'b1;
+      static_mode = 1'b1;
       test_name = {test_name, " static"};
     end
     passed = 0;
