@@ -196,8 +196,14 @@ Port                        Dir  Use
 ``rob_free_rows_i``,             up to the previous cycle
 ``rob_tail_room_i``
 ``rob_alloc_i``             in   Sequence numbers of the slots of ``dispatch_o``
-``queue_free_i``,           in   Registered queue occupancy
+``queue_free_i``,           in   Registered queue occupancy, free entries per queue and
+``queue_count_i``,               entries per thread
 ``alu_port_load_i``
+``mode_static_i``,          in   Static mode and the share registers
+``shares_i``
+``thread_state_i``          in   Thread states, so that only running threads keep their
+                                 minimums
+``miss_throttled_i``        in   Miss throttle per thread from the commit cluster
 ``wakeup_i``                in   Wakeup buses, marking registers ready
 ``flush_i``                 in   Flushes, squashing R1 and R2 and killing checkpoints
 ``commit_release_i``        in   Old registers freed by commit
@@ -241,6 +247,8 @@ Assertion                   Property
 ``FpMappedNotFree``         register is exactly one of free, mapped or awaiting release
 ``AtMostEightPerThread``    Checkpoints per thread
 ``AcceptWithinCount``       ``fe_accept_o[T]`` never exceeds ``fe_count_i[T]``
+``TakeWithinCap``           A group never takes a unit of a resource past the cap its
+                            allowance was computed with
 ``NoDispatchInFlushCycle``  No group of a flushed thread is dispatched
 ==========================  ============================================================
 
@@ -270,3 +278,13 @@ case checks that one thread of independent ALU micro-ops renames at least 780
 micro-ops in 200 cycles in the full configuration (it reaches 800). The
 two-thread configuration has only eight spare registers per class, so there the
 case only reports its rate.
+
+Every other case drives shares that never bind (minimum zero, cap the pool). The
+``shares`` case runs every thread under uneven shares (thread 0 has a quarter of
+each pool as minimum and the whole pool as cap, the others a sixteenth as
+minimum and half or a quarter of the pool as cap). In every cycle it checks
+that no thread holds more integer registers, FP registers or ROB rows than its
+cap, and that the free units of each of these resources still cover the unmet
+minimums of all threads. Each thread must rename at least 300 micro-ops in the
+3,000 cycles. The testbench has no issue queues, so it does not check the
+queue shares.
