@@ -147,6 +147,12 @@ Among eligible threads the one with the fewest micro-ops in flight wins, and
 ties go to a rotating pointer. In static mode the rotating pointer alone
 decides.
 
+When an allowance cuts a thread's group short, the thread waits until its
+allowances cover the rest of the group (at most four micro-ops), and for no
+more than three cycles, before it is eligible again. It then renames the rest
+in one larger group instead of a micro-op per cycle as single entries free up,
+so a thread held back by one issue queue leaves the rename slot to the others.
+
 When a thread's whole group is taken, its next micro-op is not presented yet
 when the next choice is made. The thread is then eligible when every resource
 that the group just taken needed still has room. If its next micro-op needs

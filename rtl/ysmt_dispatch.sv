@@ -58,6 +58,19 @@ module ysmt_dispatch
 
   typedef logic [InflightW-1:0] inflight_t;
 
+  // Cycles a thread cut short by an allowance waits at most for room for the rest of its group
+  localparam int unsigned WaitLimit = Width - 1;
+  localparam int unsigned WaitW = $clog2(WaitLimit + 1);
+
+  // Units the rest of a cut group needs
+  typedef struct packed {
+    count_t                 rob;
+    count_t                 int_regs;
+    count_t                 fp_regs;
+    count_t [NumQueues-1:0] queue_entries;
+    count_t                 store;
+  } rest_t;
+
   // Per-thread allowances of 0 to Width units
   typedef struct packed {
     count_t                 rob;
@@ -192,6 +205,7 @@ module ysmt_dispatch
   // Admit the longest prefix that fits the registered allowances
   allow_t allow;
   logic [Width-1:0] fit;
+  logic [Width-1:0] fit_allow;
   logic [Width-1:0] accept;
   count_t accept_count;
 
@@ -220,12 +234,13 @@ module ysmt_dispatch
       fp_sum = fp_sum + count_t'(need[slot].fp_dst);
       store_sum = store_sum + count_t'(need[slot].store);
       branch_sum = branch_sum + count_t'(need[slot].branch);
-      fit[slot] = present[slot] && count_t'(slot + 1) <= allow.rob && int_sum <= allow.int_regs &&
-          fp_sum <= allow.fp_regs && store_sum <= allow.store && branch_sum <= count_t'(1);
+      fit_allow[slot] = count_t'(slot + 1) <= allow.rob && int_sum <= allow.int_regs &&
+          fp_sum <= allow.fp_regs && store_sum <= allow.store;
       for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
         queue_sum[queue_id] = queue_sum[queue_id] + count_t'(need[slot].queue_entries[queue_id]);
-        fit[slot] &= queue_sum[queue_id] <= allow.queue_entries[queue_id];
+        fit_allow[slot] &= queue_sum[queue_id] <= allow.queue_entries[queue_id];
       end
+      fit[slot] = present[slot] && fit_allow[slot] && branch_sum <= count_t'(1);
       if (slot == 0) begin
         fit[slot] &= !need[slot].serialize || allow.serial;
       end else begin
@@ -387,6 +402,69 @@ module ysmt_dispatch
     end
   end
 
+  // Hold back a thread whose group an allowance cut short, so that it returns with a larger group
+  logic cut_short;
+  count_t cut_rob;
+  count_t cut_int;
+  count_t cut_fp;
+  count_t cut_store;
+  count_t [NumQueues-1:0] cut_queue;
+  logic [NumThreads-1:0][WaitW-1:0] wait_q;
+  logic [NumThreads-1:0][WaitW-1:0] wait_d;
+  rest_t [NumThreads-1:0] rest_q;
+  rest_t [NumThreads-1:0] rest_d;
+  thread_mask_t rest_fits;
+
+  always_comb begin
+    cut_short = 1'b0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (32'(accept_count) == slot && present[slot] && !fit_allow[slot]) begin
+        cut_short = 1'b1;
+      end
+    end
+    cut_rob = '0;
+    cut_int = '0;
+    cut_fp = '0;
+    cut_store = '0;
+    cut_queue = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (present[slot] && !accept[slot]) begin
+        cut_rob = cut_rob + count_t'(1);
+        cut_int = cut_int + count_t'(need[slot].int_dst);
+        cut_fp = cut_fp + count_t'(need[slot].fp_dst);
+        cut_store = cut_store + count_t'(need[slot].store);
+        for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+          cut_queue[queue_id] = cut_queue[queue_id] + count_t'(need[slot].queue_entries[queue_id]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      rest_fits[thread] = rob_allow_i[thread] >= rest_q[thread].rob &&
+          int_allow_i[thread] >= rest_q[thread].int_regs &&
+          fp_allow_i[thread] >= rest_q[thread].fp_regs &&
+          store_allow_i[thread] >= rest_q[thread].store;
+      for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+        rest_fits[thread] &= queue_allow_i[thread][queue_id] >= rest_q[thread].queue_entries[queue_id];
+      end
+      rest_d[thread] = rest_q[thread];
+      wait_d[thread] = '0;
+      if (wait_q[thread] > WaitW'(1) && !rest_fits[thread] && !flush_i[thread].valid) begin
+        wait_d[thread] = wait_q[thread] - WaitW'(1);
+      end
+      if (r1_valid_o && r1_thread == ThreadW'(thread) && cut_short) begin
+        wait_d[thread] = WaitW'(WaitLimit);
+        rest_d[thread].rob = cut_rob;
+        rest_d[thread].int_regs = cut_int;
+        rest_d[thread].fp_regs = cut_fp;
+        rest_d[thread].store = cut_store;
+        rest_d[thread].queue_entries = cut_queue;
+      end
+    end
+  end
+
   // Check each thread's next micro-op against next-cycle allowances
   thread_mask_t eligible;
 
@@ -406,6 +484,7 @@ module ysmt_dispatch
       end
       eligible[thread] = fe_valid_i[thread] && fe_count_i[thread] != '0 &&
           !thread_block_i[thread] && !flush_i[thread].valid && !serial_d[thread] &&
+          wait_d[thread] == '0 &&
           (known ? need_fits(uop_need(first, uop_port(first, alu_order_d[0])), room_d[thread]) :
           need_fits(group_need, room_d[thread]));
     end
@@ -498,6 +577,8 @@ module ysmt_dispatch
       r2_count_q <= '0;
       r2_alu_q <= '0;
       serial_q <= '0;
+      wait_q <= '0;
+      rest_q <= '0;
     end else begin
       sel_valid_q  <= eligible != '0;
       sel_thread_q <= choice;
@@ -511,6 +592,8 @@ module ysmt_dispatch
       r2_count_q <= accept_count;
       r2_alu_q <= take_alu;
       serial_q <= serial_d;
+      wait_q <= wait_d;
+      rest_q <= rest_d;
     end
   end
 

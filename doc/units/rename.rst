@@ -61,6 +61,15 @@ micro-op is presented, so the thread is not chosen again until it fits. A
 lone thread therefore renames in every cycle even when some resource it does
 not use is full.
 
+When an allowance cuts the R1 group short (a resource, not the branch or
+serialization rules), the thread is not eligible for the next cycle. It records
+what the rest of the presented group needs of every resource and becomes
+eligible again once its registered allowances cover that, or after three
+cycles. Without this, a thread bound by one issue queue would take the rename
+slot in almost every cycle for the single entry that its port frees, and starve
+the other threads (``mt_eligibility_fq``). The bound keeps a thread whose cap is
+smaller than its group renaming.
+
 Among the eligible threads the one with the fewest micro-ops in flight wins
 (``rob_count_i`` plus its micro-ops in R1 and R2). Ties go to the first thread at
 or after a rotating pointer, which moves past every winner. The order of threads
@@ -280,11 +289,11 @@ two-thread configuration has only eight spare registers per class, so there the
 case only reports its rate.
 
 Every other case drives shares that never bind (minimum zero, cap the pool). The
-``shares`` case runs every thread under uneven shares (thread 0 has a quarter of
-each pool as minimum and the whole pool as cap, the others a sixteenth as
-minimum and half or a quarter of the pool as cap). In every cycle it checks
+``shares`` case runs every thread under uneven shares (thread 0 has an eighth of
+each pool as minimum and half of it as cap, the others a thirty-second as
+minimum and an eighth or a sixteenth of the pool as cap). In every cycle it checks
 that no thread holds more integer registers, FP registers or ROB rows than its
 cap, and that the free units of each of these resources still cover the unmet
-minimums of all threads. Each thread must rename at least 300 micro-ops in the
-3,000 cycles. The testbench has no issue queues, so it does not check the
+minimums of all threads. It fails when no thread reaches one of these caps, and
+each thread must rename at least 100 micro-ops in the 3,000 cycles. The testbench has no issue queues, so it does not check the
 queue shares.

@@ -88,8 +88,8 @@ module tb_rename;
         shares[thread][resource].minimum = '0;
         shares[thread][resource].cap = pool;
         if (uneven_shares) begin
-          shares[thread][resource].minimum = (thread == 0) ? pool >> 2 : pool >> 4;
-          shares[thread][resource].cap = (thread == 0) ? pool : (thread == 3) ? pool >> 2 : pool >> 1;
+          shares[thread][resource].minimum = (thread == 0) ? pool >> 3 : pool >> 5;
+          shares[thread][resource].cap = (thread == 0) ? pool >> 1 : (thread == 3) ? pool >> 4 : pool >> 3;
         end
       end
     end
@@ -97,6 +97,7 @@ module tb_rename;
 
   // Check caps and the kept minimums of the register and ROB shares
   int renamed_by[NumThreads];
+  int cycles_at_cap;
 
   function automatic void check_shares();
     int held[3][NumThreads];
@@ -104,9 +105,11 @@ module tb_rename;
     int shortfall[3];
     int pools[3];
     resource_e kinds[3];
+    bit at_cap;
     kinds = '{ResIntReg, ResFpReg, ResRob};
     total = '{0, 0, 0};
     shortfall = '{0, 0, 0};
+    at_cap = 1'b0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       held[0][thread] = int'(int_regs[thread]);
       held[1][thread] = int'(fp_regs[thread]);
@@ -120,6 +123,7 @@ module tb_rename;
         cap = int'(shares[thread][kinds[kind]].cap);
         minimum = int'(shares[thread][kinds[kind]].minimum);
         total[kind] += held[kind][thread];
+        if (held[kind][thread] == cap) at_cap = 1'b1;
         if (held[kind][thread] < minimum) shortfall[kind] += minimum - held[kind][thread];
         if (held[kind][thread] > cap) begin
           report($sformatf("thread %0d above its cap of resource %0d", thread, kinds[kind]), cap,
@@ -131,6 +135,7 @@ module tb_rename;
                shortfall[kind], pools[kind] - total[kind]);
       end
     end
+    cycles_at_cap += at_cap;
   endfunction
 
   // Reorder-buffer model entry
@@ -796,6 +801,7 @@ module tb_rename;
     r2_squashes = 0;
     renamed = 0;
     renamed_by = '{default: 0};
+    cycles_at_cap = 0;
     uneven_shares = 1'b0;
     idle_rate = 10;
     tight_queues = 1'b1;
@@ -866,9 +872,11 @@ module tb_rename;
       quick_mispredict = 10;
       exception_rate = 2;
       repeat (3000) step();
+      $display("  %0d cycles with a thread at its integer, FP or ROB cap", cycles_at_cap);
+      if (cycles_at_cap == 0) report("cycles with a thread at a cap", 1, 0);
       for (int thread = 0; thread < NumThreads; thread++) begin
-        if (renamed_by[thread] < 300) begin
-          report($sformatf("micro-ops of thread %0d renamed under its share", thread), 300,
+        if (renamed_by[thread] < 100) begin
+          report($sformatf("micro-ops of thread %0d renamed under its share", thread), 100,
                  renamed_by[thread]);
         end
       end
