@@ -316,7 +316,7 @@ module tb_rename;
     total = rob_total();
     for (int thread = 0; thread < NumThreads; thread++) begin
       rob_count[thread] = RobCountW'(rob[thread].size());
-      rob_tail_room[thread] = '0;
+      rob_tail_room[thread] = RobBankW'(-tail_seq[thread]);
     end
     rob_free_rows = (total + 4 * NumThreads >= RobEntries) ? '0 :
         (RobRowW + 1)'((RobEntries - total) / RobBanks - NumThreads);
