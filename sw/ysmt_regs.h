@@ -34,11 +34,32 @@
 #define YSMT_THREAD_STATE_RUNNING   0u
 #define YSMT_THREAD_STATE_PARKED    1u
 #define YSMT_THREAD_STATE_STOPPED   2u
+#define YSMT_THREAD_STATE_MASK      0x00000003u
+#define YSMT_THREAD_STATE_MISS_THROTTLED   0x00000004u
+#define YSMT_THREAD_STATE_REPLAY_THROTTLED 0x00000008u
 
 #define YSMT_THREAD_START_LO(t)     YSMT_THREAD_REG(t, 0x08u)
 #define YSMT_THREAD_START_HI(t)     YSMT_THREAD_REG(t, 0x0Cu)
 #define YSMT_THREAD_RETIRED(t)      YSMT_THREAD_REG(t, 0x10u)
 #define YSMT_THREAD_ISSUED(t)       YSMT_THREAD_REG(t, 0x14u)
 #define YSMT_THREAD_REPLAYED(t)     YSMT_THREAD_REG(t, 0x18u)
+
+/* Share registers, one per thread and resource */
+#define YSMT_SHARE_BASE             0x200u
+#define YSMT_SHARE(t, r)            (YSMT_SHARE_BASE + (uint32_t)(t) * YSMT_THREAD_STRIDE + (uint32_t)(r) * 4u)
+#define YSMT_SHARE_MIN_MASK         0x000001FFu
+#define YSMT_SHARE_CAP_SHIFT        16u
+#define YSMT_SHARE_CAP_MASK         0x01FF0000u
+#define YSMT_SHARE_VALUE(min, cap)  (((uint32_t)(min) & YSMT_SHARE_MIN_MASK) | \
+                                     (((uint32_t)(cap) << YSMT_SHARE_CAP_SHIFT) & YSMT_SHARE_CAP_MASK))
+
+/* Resources of the share registers */
+#define YSMT_RES_ROB                0u
+#define YSMT_RES_IQ0                1u
+#define YSMT_RES_IQ1                2u
+#define YSMT_RES_MQ                 3u
+#define YSMT_RES_FQ                 4u
+#define YSMT_RES_INT_REGS           5u
+#define YSMT_RES_FP_REGS            6u
 
 #endif
