@@ -37,17 +37,17 @@ module ysmt_dispatch
     input logic   [NumThreads-1:0][NumQueues-1:0] queue_room_i,
 
     // Admitted group in R1
-    output logic                r1_valid_o,
-    output thread_t             r1_thread_o,
-    output count_t              r1_count_o,
-    output fe_uop_t [Width-1:0] r1_uop_o,
-    output port_e   [Width-1:0] r1_port_o,
-    output logic    [Width-1:0] r1_int_dst_o,
-    output logic    [Width-1:0] r1_fp_dst_o,
-    output count_t              r1_int_alloc_o,
-    output count_t              r1_fp_alloc_o,
-    output count_t              r1_store_o,
-    output count_t [NumQueues-1:0] r1_queue_o
+    output logic                    r1_valid_o,
+    output thread_t                 r1_thread_o,
+    output count_t                  r1_count_o,
+    output fe_uop_t [    Width-1:0] r1_uop_o,
+    output port_e   [    Width-1:0] r1_port_o,
+    output logic    [    Width-1:0] r1_int_dst_o,
+    output logic    [    Width-1:0] r1_fp_dst_o,
+    output count_t                  r1_int_alloc_o,
+    output count_t                  r1_fp_alloc_o,
+    output count_t                  r1_store_o,
+    output count_t  [NumQueues-1:0] r1_queue_o
 );
 
   localparam int unsigned NumAluPorts = 3;

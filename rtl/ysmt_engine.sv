@@ -156,12 +156,12 @@ module ysmt_engine
 
   // Issue queues, wakeup and issue registers
   ysmt_schedule u_schedule (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .dispatch_i     (dispatch),
-      .rob_alloc_i    (rob_alloc),
-      .flush_i        (flush),
-      .div_idle_i     (div_idle_i),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dispatch_i        (dispatch),
+      .rob_alloc_i       (rob_alloc),
+      .flush_i           (flush),
+      .div_idle_i        (div_idle_i),
       .cpl_i             (cpl_i),
       .load_status_i     (load_status_i),
       .replay_threshold_i(replay_threshold),
@@ -178,18 +178,18 @@ module ysmt_engine
 
   // Registers and counters
   ysmt_regs u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .apb_psel_i      (apb_psel_i),
-      .apb_penable_i   (apb_penable_i),
-      .apb_pwrite_i    (apb_pwrite_i),
-      .apb_paddr_i     (apb_paddr_i),
-      .apb_pwdata_i    (apb_pwdata_i),
-      .apb_prdata_o    (apb_prdata_o),
-      .apb_pready_o    (apb_pready_o),
-      .apb_pslverr_o   (apb_pslverr_o),
-      .retire_i        (retire_o),
-      .issue_i         (issue_o),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_psel_i        (apb_psel_i),
+      .apb_penable_i     (apb_penable_i),
+      .apb_pwrite_i      (apb_pwrite_i),
+      .apb_paddr_i       (apb_paddr_i),
+      .apb_pwdata_i      (apb_pwdata_i),
+      .apb_prdata_o      (apb_prdata_o),
+      .apb_pready_o      (apb_pready_o),
+      .apb_pslverr_o     (apb_pslverr_o),
+      .retire_i          (retire_o),
+      .issue_i           (issue_o),
       .thread_state_i    (thread_state),
       .miss_throttled_i  (miss_throttled),
       .replay_throttled_i(replay_throttled),
@@ -208,19 +208,19 @@ module ysmt_engine
   // Assemble status
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      status_o[thread].state     = thread_state[thread];
-      status_o[thread].rob_count = rob_count[thread];
-      status_o[thread].iq0_count = queue_count[thread][QueueIq0];
-      status_o[thread].iq1_count = queue_count[thread][QueueIq1];
-      status_o[thread].mq_count  = queue_count[thread][QueueMq];
-      status_o[thread].fq_count  = queue_count[thread][QueueFq];
-      status_o[thread].int_regs  = int_regs[thread];
-      status_o[thread].fp_regs   = fp_regs[thread];
-      status_o[thread].retired   = retired_count[thread];
-      status_o[thread].issued    = issued_count[thread];
-      status_o[thread].replayed  = replayed_count[thread];
+      status_o[thread].state            = thread_state[thread];
+      status_o[thread].rob_count        = rob_count[thread];
+      status_o[thread].iq0_count        = queue_count[thread][QueueIq0];
+      status_o[thread].iq1_count        = queue_count[thread][QueueIq1];
+      status_o[thread].mq_count         = queue_count[thread][QueueMq];
+      status_o[thread].fq_count         = queue_count[thread][QueueFq];
+      status_o[thread].int_regs         = int_regs[thread];
+      status_o[thread].fp_regs          = fp_regs[thread];
+      status_o[thread].retired          = retired_count[thread];
+      status_o[thread].issued           = issued_count[thread];
+      status_o[thread].replayed         = replayed_count[thread];
       status_o[thread].replay_throttled = replay_throttled[thread];
-      status_o[thread].miss_throttled = miss_throttled[thread];
+      status_o[thread].miss_throttled   = miss_throttled[thread];
     end
   end
 

@@ -12,23 +12,23 @@ module ysmt_partition
     /* verilator lint_on SYNCASYNCNET */
 
     // Shares, mode and thread state
-    input logic                           mode_static_i,
+    input logic                            mode_static_i,
     input thread_shares_t [NumThreads-1:0] shares_i,
     input thread_state_e  [NumThreads-1:0] thread_state_i,
     input logic           [NumThreads-1:0] miss_throttled_i,
 
     // Registered occupancy
-    input logic [NumThreads-1:0][  RobCountW-1:0] rob_count_i,
-    input logic [     RobRowW:0]                  rob_free_rows_i,
-    input logic [NumThreads-1:0][   RobBankW-1:0] rob_tail_room_i,
-    input logic [ NumQueues-1:0][QueueCountW-1:0] queue_free_i,
-    input logic [NumThreads-1:0][  NumQueues-1:0][QueueCountW-1:0] queue_count_i,
-    input logic [NumThreads-1:0][      PregW:0] int_regs_i,
-    input logic [NumThreads-1:0][      PregW:0] fp_regs_i,
-    input count_t                                 int_free_next_i,
-    input count_t                                 fp_free_next_i,
-    input logic                                   int_free_any_i,
-    input logic                                   fp_free_any_i,
+    input logic   [NumThreads-1:0][  RobCountW-1:0]                  rob_count_i,
+    input logic   [     RobRowW:0]                                   rob_free_rows_i,
+    input logic   [NumThreads-1:0][   RobBankW-1:0]                  rob_tail_room_i,
+    input logic   [ NumQueues-1:0][QueueCountW-1:0]                  queue_free_i,
+    input logic   [NumThreads-1:0][  NumQueues-1:0][QueueCountW-1:0] queue_count_i,
+    input logic   [NumThreads-1:0][        PregW:0]                  int_regs_i,
+    input logic   [NumThreads-1:0][        PregW:0]                  fp_regs_i,
+    input count_t                                                    int_free_next_i,
+    input count_t                                                    fp_free_next_i,
+    input logic                                                      int_free_any_i,
+    input logic                                                      fp_free_any_i,
 
     // Flushes and store-queue credits
     input flush_t     [NumThreads-1:0] flush_i,
@@ -36,13 +36,13 @@ module ysmt_partition
     input logic       [NumThreads-1:0] sq_release_i,
 
     // Group admitted in R1
-    input logic                   r1_valid_i,
-    input thread_t                r1_thread_i,
-    input count_t                 r1_count_i,
-    input count_t                 r1_int_i,
-    input count_t                 r1_fp_i,
-    input count_t                 r1_store_i,
-    input count_t [NumQueues-1:0] r1_queue_i,
+    input logic                    r1_valid_i,
+    input thread_t                 r1_thread_i,
+    input count_t                  r1_count_i,
+    input count_t                  r1_int_i,
+    input count_t                  r1_fp_i,
+    input count_t                  r1_store_i,
+    input count_t  [NumQueues-1:0] r1_queue_i,
 
     // Allowances of the next R1, registered
     output count_t [NumThreads-1:0]                rob_allow_o,
@@ -114,7 +114,7 @@ module ysmt_partition
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      logic [RobBankW-1:0] head_bank;
+      logic [ RobBankW-1:0] head_bank;
       logic [RobCountW+1:0] span;
       head_bank = RobBankW'(-rob_tail_room_i[thread] - RobBankW'(rob_count_i[thread]));
       span = (RobCountW + 2)'(rob_count_i[thread]) + (RobCountW + 2)'(head_bank) +
@@ -260,7 +260,7 @@ module ysmt_partition
       for (int resource = 0; resource < NumResources; resource++) begin
         room_t room;
         room_t growth;
-        room = room_min(cap_room[thread][resource], pool_room[thread][resource]);
+        room   = room_min(cap_room[thread][resource], pool_room[thread][resource]);
         growth = '0;
         if (r1_thread_i == ThreadW'(thread)) begin
           room = (room > r1_take[resource]) ? room - r1_take[resource] : '0;
@@ -268,9 +268,10 @@ module ysmt_partition
           // Another thread's group eats the pool only past that thread's own shortfall
           growth = (r1_take[resource] > shortfall[r1_thread_i][resource]) ?
               r1_take[resource] - shortfall[r1_thread_i][resource] : '0;
-          room = room_min(cap_room[thread][resource],
-                          (pool_room[thread][resource] > growth) ?
-                          pool_room[thread][resource] - growth : '0);
+          room = room_min(
+            cap_room[thread][resource],
+            (pool_room[thread][resource] > growth) ? pool_room[thread][resource] - growth : '0
+          );
         end
         share_room[thread][resource] = room;
       end
@@ -285,7 +286,7 @@ module ysmt_partition
   count_t [NumThreads-1:0] store_allow_d;
   count_t [NumThreads-1:0][NumQueues-1:0] queue_allow_d;
 
-  assign rows_left   = r2_rows - (RobRowW + 2)'(r1_new_row);
+  assign rows_left = r2_rows - (RobRowW + 2)'(r1_new_row);
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -295,7 +296,7 @@ module ysmt_partition
       count_t store_take;
       count_t share_int;
       count_t share_fp;
-      r1_here = r1_valid_i && r1_thread_i == ThreadW'(thread);
+      r1_here   = r1_valid_i && r1_thread_i == ThreadW'(thread);
 
       // Reorder buffer, a new row only within the share
       tail_room = r2_room[thread] - (r1_here ? RobBankW'(r1_count_i) : '0);
@@ -397,7 +398,9 @@ module ysmt_partition
       `YSMT_ASSERT(TakeWithinCap,
                    r1_thread_i == ThreadW'(thread) && r1_take[resource] != '0 |->
                    held[thread][resource] + wide_t'(r1_take[resource]) <=
-                   wide_t'($past(cap[thread][resource])))
+                   wide_t'($past(
+                       cap[thread][resource]
+                   )))
     end
   end
 

@@ -17,20 +17,20 @@ module ysmt_regs
     output logic        apb_pready_o,
     output logic        apb_pslverr_o,
 
-    input retire_t       [NumRetireSlots-1:0] retire_i,
-    input issue_t        [ NumIssuePorts-1:0] issue_i,
-    input thread_state_e [    NumThreads-1:0] thread_state_i,
-    input logic          [    NumThreads-1:0] miss_throttled_i,
-    input logic          [    NumThreads-1:0] replay_throttled_i,
-    input logic [NumThreads-1:0][31:0] replayed_count_i,
+    input retire_t       [NumRetireSlots-1:0]       retire_i,
+    input issue_t        [ NumIssuePorts-1:0]       issue_i,
+    input thread_state_e [    NumThreads-1:0]       thread_state_i,
+    input logic          [    NumThreads-1:0]       miss_throttled_i,
+    input logic          [    NumThreads-1:0]       replay_throttled_i,
+    input logic          [    NumThreads-1:0][31:0] replayed_count_i,
 
-    output logic                                mode_static_o,
+    output logic                                  mode_static_o,
     output thread_shares_t [NumThreads-1:0]       shares_o,
-    output thread_ctrl_t [NumThreads-1:0]       thread_ctrl_o,
-    output logic         [NumThreads-1:0][31:0] retired_count_o,
-    output logic         [NumThreads-1:0][31:0] issued_count_o,
-    output logic         [          15:0]       replay_threshold_o,
-    output logic         [          15:0]       replay_decay_o
+    output thread_ctrl_t   [NumThreads-1:0]       thread_ctrl_o,
+    output logic           [NumThreads-1:0][31:0] retired_count_o,
+    output logic           [NumThreads-1:0][31:0] issued_count_o,
+    output logic           [          15:0]       replay_threshold_o,
+    output logic           [          15:0]       replay_decay_o
 );
 
   localparam logic [31:0] IdValue = 32'h5953_4D54;
@@ -55,31 +55,31 @@ module ysmt_regs
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
   localparam int unsigned RetireCountW = $clog2(NumRetireSlots + 1);
 
-  logic                                mode_static_q;
-  logic         [          15:0]       replay_threshold_q;
-  logic         [          15:0]       replay_decay_q;
-  xlen_t        [NumThreads-1:0]       start_pc_q;
-  thread_ctrl_t [NumThreads-1:0]       thread_ctrl_q;
-  logic         [NumThreads-1:0][31:0] retired_q;
-  logic         [NumThreads-1:0][31:0] issued_q;
+  logic                                  mode_static_q;
+  logic           [          15:0]       replay_threshold_q;
+  logic           [          15:0]       replay_decay_q;
+  xlen_t          [NumThreads-1:0]       start_pc_q;
+  thread_ctrl_t   [NumThreads-1:0]       thread_ctrl_q;
+  logic           [NumThreads-1:0][31:0] retired_q;
+  logic           [NumThreads-1:0][31:0] issued_q;
 
-  logic                                access;
-  logic                                write;
-  logic                                read;
-  logic                                thread_window;
-  logic         [   ThreadW-1:0]       thread_sel;
-  logic         [           4:0]       thread_offset;
-  logic                                thread_hit;
-  logic                                share_window;
-  logic                                share_hit;
-  thread_t                             share_thread;
-  resource_e                           share_resource;
-  share_t                              share_new;
-  logic                                share_refused;
-  thread_shares_t [NumThreads-1:0]     shares_q;
-  logic         [          31:0]       read_data;
-  logic                                address_error;
-  logic                                write_error;
+  logic                                  access;
+  logic                                  write;
+  logic                                  read;
+  logic                                  thread_window;
+  logic           [   ThreadW-1:0]       thread_sel;
+  logic           [           4:0]       thread_offset;
+  logic                                  thread_hit;
+  logic                                  share_window;
+  logic                                  share_hit;
+  thread_t                               share_thread;
+  resource_e                             share_resource;
+  share_t                                share_new;
+  logic                                  share_refused;
+  thread_shares_t [NumThreads-1:0]       shares_q;
+  logic           [          31:0]       read_data;
+  logic                                  address_error;
+  logic                                  write_error;
 
   // Decode the access phase
   assign access = apb_psel_i && apb_penable_i;
@@ -110,9 +110,8 @@ module ysmt_regs
             (ShareW + ThreadW + 1)'(shares_q[thread][share_resource].minimum);
       end
     end
-    share_refused = share_new.minimum > share_new.cap ||
-        share_new.cap > resource_pool(share_resource) ||
-        minimum_sum > (ShareW + ThreadW + 1)'(resource_pool(share_resource));
+    share_refused = share_new.minimum > share_new.cap || share_new.cap > resource_pool(
+        share_resource) || minimum_sum > (ShareW + ThreadW + 1)'(resource_pool(share_resource));
   end
 
   // Read mux and error decode
@@ -266,8 +265,8 @@ module ysmt_regs
     end
   end
 
-  assign retired_count_o  = retired_q;
-  assign issued_count_o   = issued_q;
+  assign retired_count_o = retired_q;
+  assign issued_count_o = issued_q;
   assign replay_threshold_o = replay_threshold_q;
   assign replay_decay_o = replay_decay_q;
 

@@ -25,11 +25,11 @@ module ysmt_rename_dispatch
     input rob_alloc_t                                   rob_alloc_i,
 
     // Issue queues and wakeup
-    input logic    [     NumQueues-1:0][QueueCountW-1:0] queue_free_i,
-    input logic    [NumThreads-1:0][NumQueues-1:0][QueueCountW-1:0] queue_count_i,
-    input logic    [               2:0][QueueCountW-1:0] alu_port_load_i,
-    input wakeup_t [NumWakeupBuses-1:0]                  wakeup_i,
-    input replay_apply_t                                 replay_apply_i,
+    input logic          [     NumQueues-1:0][QueueCountW-1:0]                  queue_free_i,
+    input logic          [    NumThreads-1:0][  NumQueues-1:0][QueueCountW-1:0] queue_count_i,
+    input logic          [               2:0][QueueCountW-1:0]                  alu_port_load_i,
+    input wakeup_t       [NumWakeupBuses-1:0]                                   wakeup_i,
+    input replay_apply_t                                                        replay_apply_i,
 
     // Shares, mode and throttles
     input logic                            mode_static_i,
@@ -340,15 +340,15 @@ module ysmt_rename_dispatch
       .RegClass(RegInt),
       .NumReads(NumSources)
   ) u_int_busy_table (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .busy_valid_i (int_busy),
-      .busy_preg_i  (disp_preg),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .busy_valid_i  (int_busy),
+      .busy_preg_i   (disp_preg),
       .wakeup_i      (wakeup_i),
       .replay_apply_i(replay_apply_i),
-      .read_preg_i  (src_preg),
-      .read_ready_o (int_ready),
-      .read_poison_o(int_poison)
+      .read_preg_i   (src_preg),
+      .read_ready_o  (int_ready),
+      .read_poison_o (int_poison)
   );
 
   ysmt_busy_table #(
@@ -356,15 +356,15 @@ module ysmt_rename_dispatch
       .RegClass(RegFp),
       .NumReads(NumSources)
   ) u_fp_busy_table (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .busy_valid_i (fp_busy),
-      .busy_preg_i  (disp_preg),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .busy_valid_i  (fp_busy),
+      .busy_preg_i   (disp_preg),
       .wakeup_i      (wakeup_i),
       .replay_apply_i(replay_apply_i),
-      .read_preg_i  (src_preg),
-      .read_ready_o (fp_ready),
-      .read_poison_o(fp_poison)
+      .read_preg_i   (src_preg),
+      .read_ready_o  (fp_ready),
+      .read_poison_o (fp_poison)
   );
 
   // Checkpoints
