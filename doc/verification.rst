@@ -330,6 +330,137 @@ counts micro-ops renamed in cycles 1,000 to 11,000 and fails below 3.5 per
 cycle. The fairness test runs ``mt_identical`` on four threads and fails when a
 thread's retired count in cycles 1,000 to 21,000 is more than 5% from the mean.
 
+Shares, static mode and the miss throttle
+-----------------------------------------
+
+The block ``ysmt_tb_share`` runs in every test. It keeps its own copy of the
+share, mode and replay throttle registers, written from the APB accesses it
+observes, and reads the occupancy of every thread from ``status_o``. The ROB
+occupancy is taken as four times the rows that ``rob_count`` entries need at
+least, because a thread holds whole rows.
+
+.. table:: Checks of the share block
+
+   ====================  ===========================================================================
+   Area                  Checks
+   ====================  ===========================================================================
+   Registers             Every read of ``SHARE``, ``MODE``, ``REPLAY_THRESHOLD`` and
+                         ``REPLAY_DECAY`` returns the modelled value. Every ``SHARE`` write is
+                         answered with ``apb_pslverr_o`` exactly when the share rules refuse it,
+                         and a refused write changes nothing. Unmapped share offsets answer with
+                         an error
+   Caps                  No thread holds more of a resource than its cap in force: the share
+                         register, a quarter of the pool in static mode, or its minimum while
+                         ``miss_throttled`` is set. After a cap is lowered the thread may keep
+                         what it holds, and from six cycles after the write its occupancy may
+                         only fall until it is under the new cap
+   Minimums              A running thread that presents a group, whose first micro-op fits
+                         under its minimums with the groups of the last five cycles counted, and
+                         that has no flush in the last eight cycles, no walk-back and no
+                         serializing micro-op in flight, is renamed within 64 cycles. Cycles in
+                         which other threads still hold part of its minimum after a wake are
+                         counted apart and not checked
+   Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
+                         no completion is miss-throttled six cycles later
+   ====================  ===========================================================================
+
+The block counts these cover points, and a test that names one in
+``+share_cover`` fails when it is never reached:
+
+* ``lent_wake``, a parked thread woken by a ``THREAD_CTRL`` write while the
+  other threads hold part of its minimum.
+* ``double_flush_last_reg``, a cycle in which two threads flush and a third
+  takes a group with the integer pool within four registers of full.
+* ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
+  thread are unresolved, with shares other than the reset values or in static
+  mode.
+* ``miss_throttle``, cycles in which the missing thread of a fairness test is
+  miss-throttled.
+* ``cap:T:R`` and ``above:T:R``, thread T at its cap of resource R, and above a
+  lowered cap of R.
+
+.. table:: Plusargs of the share block
+
+   ==============================  ===================================================
+   Plusarg                         Meaning
+   ==============================  ===================================================
+   ``+static_mode``                Write ``MODE`` bit 0 after reset
+   ``+shares=T.R.MIN.CAP,...``     Write these shares after reset
+   ``+shares_late=...``,           Write these shares in cycle N
+   ``+shares_at=N``
+   ``+share_reg_test=reset``       Read every register after reset, try unmapped
+                                   addresses and read-only writes (``refused`` tries
+                                   the refused and accepted share writes, ``all`` both)
+   ``+share_first_access``         Read ``SHARE(3,5)`` and ``MODE`` from the first cycle
+                                   after every reset
+   ``+wake_when_lent=N``           From cycle N, wake the parked control thread once
+                                   the others hold part of its minimum (at most 4,000
+                                   cycles later)
+   ``+share_cover=NAME,...``       Cover points that must be reached
+   ``+share_starve_bound=N``       Bound of the minimum check (64)
+   ``+peak_thread=T``              Compare the peak occupancy of T over
+                                   ``+peak_window`` cycles from ``+peak_alone_from`` and
+                                   from ``+peak_shared_from``, which must be equal
+   ``+serial_thread=T``            Compare the longest wait from completion to retire
+                                   of T's serializing micro-ops over ``+serial_window``
+                                   cycles from ``+serial_alone_from`` and
+                                   ``+serial_shared_from``. The second may exceed the
+                                   first by ``+serial_extra`` (3) cycles
+   ``+missing_thread=T``           Count the other threads' retired instructions over
+                                   ``+missing_window`` cycles from
+                                   ``+missing_parked_from`` (T parked) and from
+                                   ``+missing_running_from`` (T running). The second
+                                   must reach ``+missing_min_pct`` (85) percent of the
+                                   first
+   ==============================  ===================================================
+
+.. table:: Share and static-mode tests
+
+   ===================================  ==================================================================
+   Test                                 What it covers
+   ===================================  ==================================================================
+   ``share_regs_reset_values``          Every register read after reset with the threads held, unmapped
+                                        addresses and writes to read-only registers answered with an
+                                        error and changing nothing, ``SHARE`` read in the first cycle
+                                        after reset
+   ``share_regs_refused``               For every resource, writes with the minimum above the cap, the cap
+                                        above the pool and the minimums above the pool refused, the edges
+                                        accepted, bits outside the fields ignored, share writes in static
+                                        mode
+   ``share_limits_applied``             Caps of thread 0 lowered in mid-run while ``share_fill`` holds more,
+                                        then reached again under the new values
+   ``share_reset_mid_traffic``          Shares written, reset in mid-traffic, ``SHARE`` and ``MODE`` read in
+                                        the first cycle after reset at their reset values
+   ``share_small_caps_mt4``             Four random programs under small caps and minimums
+   ``share_lent_wake``                  Thread 1 parked while three ``share_fill`` threads borrow its
+                                        minimums, woken while they are lent out
+   ``share_double_flush_last_reg``,     Integer caps of the whole pool, so that one thread can take the
+   ``share_double_flush_last_reg_s24``  last free register while two others flush
+   ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
+                                        of checkpoints
+   ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three
+                                        threads that fill their quarters. Its peak occupancy of every
+                                        resource must be the same in both windows
+   ``static_mt4_random``                Four random programs in static mode
+   ``serial_commit_wait_dynamic``,      A thread of CSR accesses alone, then against three streaming
+   ``serial_commit_wait_static``        threads (review finding 8). Its longest wait from completion to
+                                        retire may grow by three cycles at most
+   ``fairness_missing_dynamic``,        Fairness with one missing thread, see below
+   ``fairness_missing_static``
+   ===================================  ==================================================================
+
+``share_fill`` runs six phases, each behind a long divide, that fill in turn the
+FP queue, the memory queue, the integer queues, the integer registers, the FP
+registers and the reorder buffer.
+
+The fairness tests with one missing thread run ``miss_chase`` on thread 0, a
+chain of dependent loads that all miss with a refill latency of 300 cycles, and
+``mt_identical`` on the other three. Thread 0 is parked from cycle 10 and woken
+in cycle 10,000. The other threads' retired instructions in cycles 11,000 to
+19,000 must reach 85% of those in cycles 1,000 to 9,000. The test prints the
+figure on a ``MEASURE`` line and also requires that thread 0 retires and misses
+in the second window and is miss-throttled at least once.
+
 Cover points
 ------------
 

@@ -22,6 +22,17 @@ module ysmt_tb_top;
   localparam logic [11:0] OffsetRetired = 12'h010;
   localparam logic [11:0] OffsetIssued = 12'h014;
   localparam int unsigned ThreadStride = 32;
+  localparam longint LentWaitLimit = 4000;
+  localparam logic [11:0] AddrConfig = 12'h004;
+  localparam logic [11:0] AddrMode = 12'h008;
+  localparam logic [11:0] AddrReplayThreshold = 12'h00C;
+  localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrShareBase = 12'h200;
+  localparam logic [11:0] OffsetState = 12'h004;
+  localparam logic [11:0] OffsetReplayed = 12'h018;
+  localparam logic [11:0] UnmappedAddresses[7] = '{
+      12'h014, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
+  };
 
   logic                                           clk;
   logic                                           rst_n;
@@ -71,6 +82,7 @@ module ysmt_tb_top;
   int unsigned                                    tlm_errors;
   int unsigned                                    measure_errors;
   logic           [    NumThreads-1:0]            drained;
+  int unsigned                                    share_errors;
 
   // Test settings
   string                                          test_name;
@@ -105,6 +117,15 @@ module ysmt_tb_top;
   bit                                             irq_return_seen;
   xlen_t                                          irq_pc;
   longint                                         irq_retired_after;
+
+  // Share and mode settings
+  bit                                             static_mode;
+  string                                          share_writes;
+  string                                          share_writes_late;
+  longint                                         share_writes_at;
+  string                                          share_reg_test;
+  bit                                             share_first_access;
+  longint                                         wake_when_lent;
 
   // Run state
   longint                                         cycle;
@@ -237,6 +258,31 @@ module ysmt_tb_top;
       .error_count_o(measure_errors)
   );
 
+  // Share and fairness checks
+  ysmt_tb_share u_share (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .fe_valid_i   (fe_valid),
+      .fe_count_i   (fe_count),
+      .fe_group_i   (fe_group),
+      .fe_accept_i  (fe_accept),
+      .flush_i      (flush),
+      .retire_i     (retire),
+      .cpl_i        (cpl),
+      .load_status_i(load_status),
+      .status_i     (status),
+      .active_i     (active),
+      .done_i       (done),
+      .apb_psel_i   (apb_psel),
+      .apb_penable_i(apb_penable),
+      .apb_pwrite_i (apb_pwrite),
+      .apb_paddr_i  (apb_paddr),
+      .apb_pwdata_i (apb_pwdata),
+      .apb_prdata_i (apb_prdata),
+      .apb_pslverr_i(apb_pslverr),
+      .error_count_o(share_errors)
+  );
+
   assign cpl = cpl_exec | cpl_lsu;
   assign irq = irq_q;
 
@@ -271,6 +317,13 @@ module ysmt_tb_top;
     if (!$value$plusargs("irq_at=%d", irq_at)) irq_at = 0;
     if (!$value$plusargs("hold_mask=%h", hold_mask)) hold_mask = '0;
     if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
+    static_mode = $test$plusargs("static_mode");
+    if (!$value$plusargs("shares=%s", share_writes)) share_writes = "";
+    if (!$value$plusargs("shares_late=%s", share_writes_late)) share_writes_late = "";
+    if (!$value$plusargs("shares_at=%d", share_writes_at)) share_writes_at = 0;
+    if (!$value$plusargs("share_reg_test=%s", share_reg_test)) share_reg_test = "";
+    share_first_access = $test$plusargs("share_first_access");
+    if (!$value$plusargs("wake_when_lent=%d", wake_when_lent)) wake_when_lent = 0;
   end
 
   // Count cycles and retirements
@@ -528,17 +581,202 @@ module ysmt_tb_top;
     if (park_check_until != 0) tb_fail("park check still pending at the end");
   endfunction
 
+  // Share registers: SHARE(T,R) at 0x200 + 32T + 4R, minimum in [8:0], cap in [24:16]
+  function automatic logic [11:0] share_address(int thread, int resource);
+    return AddrShareBase + 12'(ThreadStride * thread) + 12'(4 * resource);
+  endfunction
+
+  function automatic logic [31:0] share_value(int minimum, int cap);
+    return (32'(cap) << 16) | 32'(minimum);
+  endfunction
+
+  // Write the share list T.R.MIN.CAP,... and the mode
+  task automatic write_shares(string list);
+    logic [31:0] rdata;
+    logic error;
+    int start;
+    int thread;
+    int resource;
+    int minimum;
+    int cap;
+    string item;
+    list = {list, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] != ",") continue;
+      item = list.substr(start, i - 1);
+      start = i + 1;
+      if (item.len() == 0) continue;
+      if ($sscanf(item, "%d.%d.%d.%d", thread, resource, minimum, cap) != 4) begin
+        tb_fail($sformatf("share setting %s is not T.R.MIN.CAP", item));
+        continue;
+      end
+      apb_access(1'b1, share_address(thread, resource), share_value(minimum, cap), rdata, error);
+      if (error) tb_fail($sformatf("SHARE(%0d,%0d) write %s answered with an error", thread, resource, item));
+    end
+  endtask
+
+  task automatic share_setup();
+    logic [31:0] rdata;
+    logic error;
+    if (share_reg_test != "") share_register_test();
+    if (static_mode) begin
+      $display("[%0d] %s: static mode", cycle, test_name);
+      apb_access(1'b1, AddrMode, 32'h1, rdata, error);
+    end
+    if (share_writes != "") write_shares(share_writes);
+  endtask
+
+  task automatic share_schedule();
+    if (share_writes_at != 0 && cycle == share_writes_at) begin
+      $display("[%0d] %s: writing shares %s", cycle, test_name, share_writes_late);
+      write_shares(share_writes_late);
+    end
+
+    // Wake the parked thread once others hold part of its minimum, or give up after a while
+    if (wake_when_lent != 0 && cycle >= wake_when_lent &&
+        status[control_thread].state == ThreadParked) begin
+      if (u_share.lent_resource(control_thread) >= 0 || cycle >= wake_when_lent + LentWaitLimit) begin
+        control_write(control_thread, OffsetCtrl, CtrlWake, "waking");
+        wake_when_lent = 0;
+      end
+    end
+  endtask
+
+  // Read a SHARE register in the first cycle after reset, the share model checks the value
+  task automatic share_access_after_reset();
+    logic [31:0] rdata;
+    logic error;
+    apb_access(1'b0, share_address(NumThreads - 1, ResIntReg), '0, rdata, error);
+    apb_access(1'b0, AddrMode, '0, rdata, error);
+    $display("[%0d] %s: SHARE(%0d,%0d) reads %h right after reset", cycle, test_name,
+             NumThreads - 1, ResIntReg, rdata);
+  endtask
+
+  // Expect one read value and error answer
+  task automatic expect_read(logic [11:0] address, logic [31:0] expected, logic check_value,
+                             logic expected_error);
+    logic [31:0] rdata;
+    logic error;
+    apb_access(1'b0, address, '0, rdata, error);
+    if (error != expected_error)
+      tb_fail($sformatf("read of %h answered with error %0d, expected %0d", address, error,
+                        expected_error));
+    if (check_value && rdata != expected)
+      tb_fail($sformatf("read of %h gives %h, expected %h", address, rdata, expected));
+  endtask
+
+  task automatic expect_write(logic [11:0] address, logic [31:0] value, logic expected_error);
+    logic [31:0] rdata;
+    logic error;
+    apb_access(1'b1, address, value, rdata, error);
+    if (error != expected_error)
+      tb_fail($sformatf("write of %h to %h answered with error %0d, expected %0d", value, address,
+                        error, expected_error));
+  endtask
+
+  // Register tests: reset values, refused writes, unmapped addresses
+  task automatic share_register_test();
+    logic [31:0] config_value;
+    int pool;
+    int minimum;
+    config_value = {16'(RobEntries), 8'(NumCheckpoints), 4'b0, 4'(NumThreads)};
+
+    if (share_reg_test == "reset" || share_reg_test == "all") begin
+      $display("[%0d] %s: reading every register after reset", cycle, test_name);
+      expect_read(AddrId, IdValue, 1, 0);
+      expect_read(AddrConfig, config_value, 1, 0);
+      expect_read(AddrMode, '0, 0, 0);
+      expect_read(AddrReplayThreshold, '0, 0, 0);
+      expect_read(AddrReplayDecay, '0, 0, 0);
+      for (int t = 0; t < NumThreads; t++) begin
+        logic [11:0] base;
+        base = AddrThreadBase + 12'(ThreadStride * t);
+        expect_read(base + OffsetState, 32'(ThreadRunning), 1, 0);
+        expect_read(base + OffsetStartLo, '0, 0, 0);
+        expect_read(base + OffsetStartHi, '0, 0, 0);
+        expect_read(base + OffsetRetired, '0, 1, 0);
+        expect_read(base + OffsetIssued, '0, 1, 0);
+        expect_read(base + OffsetReplayed, '0, 1, 0);
+        for (int r = 0; r < NumResources; r++) expect_read(share_address(t, r), '0, 0, 0);
+      end
+
+      // Unmapped addresses and read-only registers
+      $display("[%0d] %s: unmapped addresses and read-only writes", cycle, test_name);
+      foreach (UnmappedAddresses[i]) begin
+        expect_read(UnmappedAddresses[i], '0, 0, 1);
+        expect_write(UnmappedAddresses[i], 32'h0000_0001, 1);
+      end
+      expect_write(AddrId, 32'h0, 1);
+      expect_write(AddrConfig, 32'h0, 1);
+      expect_write(AddrThreadBase + OffsetState, 32'h2, 1);
+      expect_write(AddrThreadBase + OffsetRetired, 32'h55, 1);
+      expect_read(AddrId, IdValue, 1, 0);
+      expect_read(AddrConfig, config_value, 1, 0);
+      expect_read(AddrThreadBase + OffsetState, 32'(ThreadRunning), 1, 0);
+      expect_read(AddrThreadBase + OffsetRetired, '0, 1, 0);
+      for (int r = 0; r < NumResources; r++) expect_read(share_address(0, r), '0, 0, 0);
+    end
+
+    if (share_reg_test == "refused" || share_reg_test == "all") begin
+      $display("[%0d] %s: refused and accepted SHARE writes", cycle, test_name);
+      for (int r = 0; r < NumResources; r++) begin
+        int t;
+        int reset_minimum;
+        int reset_cap;
+        t = r % NumThreads;
+        pool = int'(resource_pool(resource_e'(r)));
+        reset_minimum = int'(share_reset(resource_e'(r)).minimum);
+        reset_cap = int'(share_reset(resource_e'(r)).cap);
+
+        // Minimum above the cap, cap above the pool, minimums above the pool
+        expect_write(share_address(t, r), share_value(reset_cap + 1, reset_cap), 1);
+        expect_write(share_address(t, r), share_value(0, pool + 1), 1);
+        minimum = pool - (NumThreads - 1) * reset_minimum + 1;
+        expect_write(share_address(t, r), share_value(minimum, pool), 1);
+        expect_read(share_address(t, r), '0, 0, 0);
+
+        // The edges are accepted, then the reset value is written back
+        expect_write(share_address(t, r), share_value(minimum - 1, pool), 0);
+        expect_read(share_address(t, r), '0, 0, 0);
+        expect_write(share_address((t + 1) % NumThreads, r), share_value(reset_minimum + 1,
+                                                                          reset_cap), 1);
+        expect_write(share_address(t, r), share_value(0, 0), 0);
+        expect_write(share_address(t, r), share_value(reset_cap, reset_cap), 0);
+        expect_read(share_address(t, r), '0, 0, 0);
+        expect_write(share_address(t, r), share_value(reset_minimum, reset_cap), 0);
+        expect_read(share_address(t, r), '0, 0, 0);
+      end
+      // Bits outside the two fields are ignored
+      expect_write(share_address(2, ResFq), 32'hFE00_FE00 | share_value(3, 15), 0);
+      expect_read(share_address(2, ResFq), share_value(3, 15), 1, 0);
+
+      expect_write(AddrMode, 32'h1, 0);
+      expect_read(AddrMode, 32'h1, 1, 0);
+      expect_write(share_address(1, ResRob), share_value(0, 300), 1);
+      expect_write(share_address(1, ResRob), share_value(20, 100), 0);
+      expect_read(share_address(1, ResRob), share_value(20, 100), 1, 0);
+      expect_write(AddrMode, 32'h0, 0);
+      expect_read(AddrMode, 32'h0, 1, 0);
+      expect_write(share_address(1, ResRob), share_value(int'(share_reset(ResRob).minimum),
+                                                         int'(share_reset(ResRob).cap)), 0);
+    end
+    $display("[%0d] %s: register test done", cycle, test_name);
+  endtask
+
   // Print the verdict and stop
   task automatic end_test(string reason);
     bit pass;
     u_tlm.report();
     u_measure.report();
+    u_share.report();
     check_control_end();
     $display(
-        "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d compare errors, %0d testbench errors, %0d measurement errors",
-        test_name, cycle, retired_slots, tlm_errors, compare_errors, tb_errors, measure_errors);
+        "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d compare errors, %0d testbench errors, %0d measurement errors, %0d share errors",
+        test_name, cycle, retired_slots, tlm_errors, compare_errors, tb_errors, measure_errors,
+        share_errors);
     pass = (reason == "") && tlm_errors == 0 && compare_errors == 0 && tb_errors == 0 &&
-        measure_errors == 0;
+        measure_errors == 0 && share_errors == 0;
     if (pass) $display("PASS %s", test_name);
     else $display("FAIL %s%s", test_name, (reason == "") ? "" : {" (", reason, ")"});
     $finish;
@@ -574,7 +812,9 @@ module ysmt_tb_top;
              watchdog_limit, reset_at);
     @(negedge clk);
     apply_reset(5);
+    if (share_first_access) share_access_after_reset();
     if (apb_after_reset) check_apb_after_reset();
+    share_setup();
 
     // Reset once more in mid-traffic
     if (reset_at != 0) begin
@@ -584,6 +824,7 @@ module ysmt_tb_top;
       rst_n = 1'b0;
       @(negedge clk);
       apply_reset(reset_cycles);
+      if (share_first_access) share_access_after_reset();
       if (apb_after_reset) check_apb_after_reset();
       $display("[%0d] %s: out of reset", cycle, test_name);
     end
@@ -594,7 +835,9 @@ module ysmt_tb_top;
       @(negedge clk);
       wake_parked_threads();
       control_threads();
-      if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0))
+      share_schedule();
+      if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0 ||
+                          share_errors != 0))
         end_test("errors");
     end
     $display("[%0d] %s: every program matched its reference, draining", cycle, test_name);

@@ -1,0 +1,787 @@
+// Share, static mode and fairness checks
+
+/* verilator lint_off UNUSEDSIGNAL */
+module ysmt_tb_share
+  import ysmt_pkg::*;
+#(
+    parameter int unsigned StatusLag = 2,
+    parameter int unsigned RecoveryQuiet = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic    [NumThreads-1:0]            fe_valid_i,
+    input count_t  [NumThreads-1:0]            fe_count_i,
+    input fe_uop_t [NumThreads-1:0][Width-1:0] fe_group_i,
+    input count_t  [NumThreads-1:0]            fe_accept_i,
+
+    input flush_t       [    NumThreads-1:0] flush_i,
+    input retire_t      [NumRetireSlots-1:0] retire_i,
+    input cpl_t         [   NumCplPorts-1:0] cpl_i,
+    input load_status_t                      load_status_i,
+
+    input thread_status_t [NumThreads-1:0] status_i,
+    input logic           [NumThreads-1:0] active_i,
+    input logic           [NumThreads-1:0] done_i,
+
+    input logic        apb_psel_i,
+    input logic        apb_penable_i,
+    input logic        apb_pwrite_i,
+    input logic [11:0] apb_paddr_i,
+    input logic [31:0] apb_pwdata_i,
+    input logic [31:0] apb_prdata_i,
+    input logic        apb_pslverr_i,
+
+    output int unsigned error_count_o
+);
+
+  localparam int unsigned History = StatusLag + 3;
+  localparam int unsigned Settle = StatusLag + 4;
+  localparam logic [11:0] AddrMode = 12'h008;
+  localparam logic [11:0] AddrReplayThreshold = 12'h00C;
+  localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrThreadBase = 12'h100;
+  localparam logic [11:0] AddrShareBase = 12'h200;
+  localparam int unsigned ThreadStride = 32;
+  localparam int unsigned CtrlWakeBit = 1;
+  localparam int unsigned RobRowUnits = 4;
+  localparam int unsigned MissThrottleHold = 16;
+  localparam int unsigned MissThrottleDelay = 6;
+
+  // Register model
+  share_t      shares         [NumThreads][NumResources];
+  bit          static_mode;
+  logic [15:0] replay_threshold;
+  logic [15:0] replay_decay;
+
+  // Occupancy bounds
+  int          ceiling        [NumThreads][NumResources];
+  longint      settle_until   [NumThreads][NumResources];
+  longint      cap_hits       [NumThreads][NumResources];
+  longint      above_cap      [NumThreads][NumResources];
+  int unsigned peak_total     [NumResources];
+  int unsigned taken_history  [NumThreads][History][NumResources + 1];
+
+  // Minimum guarantee
+  longint      starved        [NumThreads];
+  longint      longest_starve [NumThreads];
+  longint      lent_cycles    [NumThreads];
+  bit          throttled      [NumThreads];
+  longint      throttled_cycles[NumThreads];
+  longint      miss_head_since[NumThreads];
+  longint      guard_cycles   [NumThreads];
+  longint      last_flush     [NumThreads];
+  int unsigned running_for    [NumThreads];
+  bit          presented_prev [NumThreads];
+  bit          serial_pending [NumThreads];
+  xlen_t       serial_pc      [NumThreads];
+  longint      serial_accept  [NumThreads];
+  longint      serial_done    [NumThreads];
+  longint      starve_bound;
+
+  // Cover points
+  longint      lent_wakes;
+  longint      double_flush_last_reg;
+  longint      checkpoint_full_branches;
+  string       required_covers;
+
+  // Peak occupancy of one thread in two windows
+  int          peak_thread;
+  longint      peak_alone_from;
+  longint      peak_shared_from;
+  longint      peak_window;
+  int unsigned peak_alone     [NumResources];
+  int unsigned peak_shared    [NumResources];
+
+  // Serializing micro-op waits in two windows
+  int          serial_thread;
+  longint      serial_alone_from;
+  longint      serial_shared_from;
+  longint      serial_window;
+  longint      serial_extra;
+  longint      serial_samples [2];
+  longint      commit_wait    [2];
+  longint      total_wait     [2];
+
+  // Throughput of the other threads with one thread parked and missing
+  int          missing_thread;
+  longint      missing_parked_from;
+  longint      missing_running_from;
+  longint      missing_window;
+  real         missing_min_pct;
+  longint      missing_retired[2];
+  longint      missing_own    [2];
+  longint      missing_misses;
+  longint      missing_parked_cycles;
+  longint      first_done;
+
+  longint      cycle;
+  longint      cycles_since_reset;
+  int unsigned errors;
+  int unsigned max_printed;
+
+  assign error_count_o = errors;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= max_printed) $display("[%0d] SHARE ERROR: %s", cycle, message);
+    if (errors == max_printed + 1) $display("[%0d] SHARE: further errors not printed", cycle);
+  endfunction
+
+  function automatic string resource_name(int r);
+    case (r)
+      ResRob:    return "ROB";
+      ResIq0:    return "IQ0";
+      ResIq1:    return "IQ1";
+      ResMq:     return "MQ";
+      ResFq:     return "FQ";
+      ResIntReg: return "int regs";
+      default:   return "fp regs";
+    endcase
+  endfunction
+
+  function automatic int unsigned occupancy(int t, int r);
+    case (r)
+      ResRob:    return (int'(status_i[t].rob_count) + RobRowUnits - 1) / RobRowUnits * RobRowUnits;
+      ResIq0:    return int'(status_i[t].iq0_count);
+      ResIq1:    return int'(status_i[t].iq1_count);
+      ResMq:     return int'(status_i[t].mq_count);
+      ResFq:     return int'(status_i[t].fq_count);
+      ResIntReg: return int'(status_i[t].int_regs);
+      default:   return int'(status_i[t].fp_regs);
+    endcase
+  endfunction
+
+  // Limits in force, static mode overrides the registers
+  function automatic share_t limit(int t, int r);
+    if (static_mode) return share_static(resource_e'(r));
+    return shares[t][r];
+  endfunction
+
+  // A miss-throttled thread uses its minimum as its cap
+  function automatic int cap_in_force(int t, int r);
+    if (throttled[t]) return int'(limit(t, r).minimum);
+    return int'(limit(t, r).cap);
+  endfunction
+
+  // The ROB is held in rows, so one more row may show as held than entries need
+  function automatic bit at_cap(int t, int r, int held);
+    int cap;
+    cap = cap_in_force(t, r);
+    if (cap == 0) return 0;
+    if (r == ResRob) return held + int'(RobRowUnits) > cap;
+    return held == cap;
+  endfunction
+
+  // Set every bound after a change of one limit
+  function automatic void limit_changed(int t, int r);
+    int cap;
+    cap = cap_in_force(t, r);
+    if (cap >= ceiling[t][r]) begin
+      ceiling[t][r] = cap;
+    end else begin
+      settle_until[t][r] = cycle + Settle;
+    end
+  endfunction
+
+  function automatic void reset_registers();
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int r = 0; r < NumResources; r++) begin
+        shares[t][r] = share_reset(resource_e'(r));
+        ceiling[t][r] = int'(shares[t][r].cap);
+        settle_until[t][r] = 0;
+      end
+    end
+    static_mode = 0;
+    replay_threshold = 16'd24;
+    replay_decay = 16'd16;
+  endfunction
+
+  function automatic void reset_threads();
+    for (int t = 0; t < NumThreads; t++) begin
+      starved[t] = 0;
+      throttled[t] = 0;
+      miss_head_since[t] = 0;
+      last_flush[t] = cycle;
+      running_for[t] = 0;
+      presented_prev[t] = 0;
+      serial_pending[t] = 0;
+      for (int h = 0; h < History; h++) begin
+        for (int r = 0; r <= NumResources; r++) taken_history[t][h][r] = 0;
+      end
+    end
+  endfunction
+
+  // Expected answer to a share write
+  function automatic bit share_write_refused(int t, int r, share_t value);
+    int minimums;
+    minimums = int'(value.minimum);
+    for (int other = 0; other < NumThreads; other++) begin
+      if (other != t) minimums += int'(shares[other][r].minimum);
+    end
+    return value.minimum > value.cap || value.cap > resource_pool(resource_e'(r)) ||
+        minimums > int'(resource_pool(resource_e'(r)));
+  endfunction
+
+  // Check one APB access to the share, mode and throttle registers
+  function automatic void take_apb();
+    int offset;
+    int t;
+    int r;
+    logic [31:0] expected;
+    share_t value;
+    bit refused;
+    if (!(apb_psel_i && apb_penable_i)) return;
+
+    // Mode and throttle registers
+    if (apb_paddr_i == AddrMode || apb_paddr_i == AddrReplayThreshold ||
+        apb_paddr_i == AddrReplayDecay) begin
+      if (apb_pslverr_i) fail($sformatf("access to register %h answered with an error", apb_paddr_i));
+      if (apb_pwrite_i) begin
+        if (apb_paddr_i == AddrMode) begin
+          if (static_mode != apb_pwdata_i[0]) begin
+            static_mode = apb_pwdata_i[0];
+            $display("[%0d] SHARE: %s mode from the next cycle", cycle,
+                     static_mode ? "static" : "dynamic");
+            for (int tt = 0; tt < NumThreads; tt++) begin
+              for (int rr = 0; rr < NumResources; rr++) limit_changed(tt, rr);
+            end
+          end
+        end
+        if (apb_paddr_i == AddrReplayThreshold) replay_threshold = apb_pwdata_i[15:0];
+        if (apb_paddr_i == AddrReplayDecay) replay_decay = apb_pwdata_i[15:0];
+      end else begin
+        if (apb_paddr_i == AddrMode) expected = {31'b0, static_mode};
+        else if (apb_paddr_i == AddrReplayThreshold) expected = {16'b0, replay_threshold};
+        else expected = {16'b0, replay_decay};
+        if (apb_prdata_i != expected)
+          fail($sformatf("register %h reads %h, expected %h", apb_paddr_i, apb_prdata_i, expected));
+      end
+      return;
+    end
+
+    // Share registers
+    if (apb_paddr_i < AddrShareBase) return;
+    offset = int'(apb_paddr_i - AddrShareBase);
+    t = offset / ThreadStride;
+    r = (offset % ThreadStride) / 4;
+    if (t >= NumThreads || r >= NumResources || apb_paddr_i[1:0] != 2'b00) begin
+      if (!apb_pslverr_i) fail($sformatf("unmapped address %h answered without an error", apb_paddr_i));
+      return;
+    end
+    if (apb_pwrite_i) begin
+      value.minimum = apb_pwdata_i[ShareW-1:0];
+      value.cap = apb_pwdata_i[16+ShareW-1:16];
+      refused = share_write_refused(t, r, value);
+      if (refused != apb_pslverr_i) begin
+        fail($sformatf("SHARE(%0d,%0d) write of minimum %0d cap %0d answered with error %0d, expected %0d",
+                       t, r, value.minimum, value.cap, apb_pslverr_i, refused));
+      end
+      if (!refused) begin
+        shares[t][r] = value;
+        if (!static_mode) limit_changed(t, r);
+        $display("[%0d] SHARE: thread %0d %s minimum %0d cap %0d", cycle, t, resource_name(r),
+                 value.minimum, value.cap);
+      end
+    end else begin
+      expected = '0;
+      expected[ShareW-1:0] = shares[t][r].minimum;
+      expected[16+ShareW-1:16] = shares[t][r].cap;
+      if (apb_pslverr_i) fail($sformatf("SHARE(%0d,%0d) read answered with an error", t, r));
+      if (apb_prdata_i != expected)
+        fail($sformatf("SHARE(%0d,%0d) reads %h, expected %h", t, r, apb_prdata_i, expected));
+    end
+  endfunction
+
+  // Resource of which another thread holds part of the minimum of t, -1 when none
+  function automatic int lent_resource(int t);
+    for (int r = 0; r < NumResources; r++) begin
+      int others;
+      int reserved;
+      others = 0;
+      for (int other = 0; other < NumThreads; other++) begin
+        if (other != t) others += int'(occupancy(other, r));
+      end
+      reserved = int'(limit(t, r).minimum) - int'(occupancy(t, r));
+      if (reserved > 0 && int'(resource_pool(resource_e'(r))) - others < reserved) return r;
+    end
+    return -1;
+  endfunction
+
+  // Thread control writes that wake a parked thread
+  function automatic void take_wakes();
+    int offset;
+    int t;
+    int r;
+    if (!(apb_psel_i && apb_penable_i && apb_pwrite_i && !apb_pslverr_i)) return;
+    if (apb_paddr_i < AddrThreadBase || apb_paddr_i >= AddrShareBase) return;
+    offset = int'(apb_paddr_i - AddrThreadBase);
+    t = offset / ThreadStride;
+    if (t >= NumThreads || offset % ThreadStride != 0 || !apb_pwdata_i[CtrlWakeBit]) return;
+    if (status_i[t].state != ThreadParked) return;
+    r = lent_resource(t);
+    if (r < 0) return;
+    lent_wakes++;
+    $display("[%0d] SHARE: thread %0d woken while the others hold %0d of %0d %s, its minimum is %0d",
+             cycle, t, total_held(r) - occupancy(t, r), resource_pool(resource_e'(r)),
+             resource_name(r), limit(t, r).minimum);
+  endfunction
+
+  function automatic int unsigned total_held(int r);
+    int unsigned total;
+    total = 0;
+    for (int t = 0; t < NumThreads; t++) total += occupancy(t, r);
+    return total;
+  endfunction
+
+  // Occupancy never passes the cap, except what a lowered cap found in place
+  function automatic void check_caps();
+    for (int r = 0; r < NumResources; r++) begin
+      int unsigned total;
+      total = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        int held;
+        int cap;
+        held = int'(occupancy(t, r));
+        cap = cap_in_force(t, r);
+        total += held;
+        if (held > ceiling[t][r]) begin
+          fail($sformatf("thread %0d holds %0d %s, cap %0d (bound %0d)", t, held, resource_name(r),
+                         cap, ceiling[t][r]));
+          ceiling[t][r] = held;
+        end
+        if (at_cap(t, r, held)) cap_hits[t][r]++;
+        if (held > cap) above_cap[t][r]++;
+        if (cycle >= settle_until[t][r]) begin
+          if (held < ceiling[t][r]) ceiling[t][r] = (held > cap) ? held : cap;
+        end
+      end
+      if (total > peak_total[r]) peak_total[r] = total;
+    end
+  endfunction
+
+  // Miss throttle: the status bit changes the caps, and a missed load at the head must set it
+  function automatic void take_throttle();
+    for (int t = 0; t < NumThreads; t++) begin
+      seq_t head;
+      bit miss_head;
+      if (status_i[t].miss_throttled != throttled[t]) begin
+        throttled[t] = status_i[t].miss_throttled;
+        for (int r = 0; r < NumResources; r++) limit_changed(t, r);
+      end
+      if (throttled[t]) throttled_cycles[t]++;
+      head = ysmt_tb_top.u_tlm.head_seq[t];
+      miss_head = ysmt_tb_top.u_tlm.live_count[t] != 0 &&
+          ysmt_tb_top.u_tlm.entries[t][head].uop.uop_class == UopLoad &&
+          ysmt_tb_top.u_tlm.entries[t][head].status_seen &&
+          ysmt_tb_top.u_tlm.entries[t][head].last_status == LoadMiss &&
+          !ysmt_tb_top.u_tlm.entries[t][head].completed &&
+          !ysmt_tb_top.u_tlm.entries[t][head].killed;
+      if (!miss_head) miss_head_since[t] = 0;
+      else if (miss_head_since[t] == 0) miss_head_since[t] = cycle;
+      if (miss_head && cycle - miss_head_since[t] == MissThrottleDelay && !throttled[t]) begin
+        fail($sformatf("thread %0d not miss-throttled %0d cycles after a missed load reached its head",
+                       t, MissThrottleDelay));
+      end
+    end
+  endfunction
+
+  // Resources that a micro-op takes, the last index is the store queue
+  function automatic void uop_needs(fe_uop_t uop, output bit needs[NumResources + 1]);
+    reg_class_e dst;
+    for (int r = 0; r <= NumResources; r++) needs[r] = 0;
+    needs[ResRob] = 1;
+    if (uop.exception) return;
+    if (uop.serialize && uop.uop_class != UopNone) needs[ResIq0] = 1;
+    else begin
+      case (uop.uop_class)
+        UopAlu: begin
+          needs[ResIq0] = 1;
+          needs[ResIq1] = 1;
+        end
+        UopBranch:          needs[ResIq0] = 1;
+        UopMul, UopDiv:     needs[ResIq1] = 1;
+        UopLoad, UopStore:  needs[ResMq] = 1;
+        UopFp:              needs[ResFq] = 1;
+        default:            ;
+      endcase
+    end
+    if (uop.uop_class == UopStore) needs[NumResources] = 1;
+    dst = uop.dst_class;
+    if (dst == RegInt && uop.dst == 0) dst = RegNone;
+    if (dst == RegInt) needs[ResIntReg] = 1;
+    if (dst == RegFp) needs[ResFpReg] = 1;
+  endfunction
+
+  // A running thread whose next micro-op fits under its minimums must be renamed
+  function automatic void check_minimums();
+    for (int t = 0; t < NumThreads; t++) begin
+      bit deserves;
+      bit needs[NumResources + 1];
+      int recent[NumResources + 1];
+      fe_uop_t first;
+
+      for (int r = 0; r <= NumResources; r++) begin
+        recent[r] = 0;
+        for (int h = 0; h < History; h++) recent[r] += int'(taken_history[t][h][r]);
+      end
+      running_for[t] = (status_i[t].state == ThreadRunning) ? running_for[t] + 1 : 0;
+
+      first = fe_group_i[t][0];
+      uop_needs(first, needs);
+      deserves = fe_valid_i[t] && presented_prev[t] && running_for[t] > StatusLag &&
+          cycles_since_reset > 16 && cycle - last_flush[t] > RecoveryQuiet && !serial_pending[t] &&
+          !(first.serialize && !first.exception) &&
+          int'(status_i[t].rob_count) <= int'(ysmt_tb_top.u_tlm.live_count[t]);
+      for (int r = 0; r < NumResources; r++) begin
+        int row;
+        row = (r == ResRob) ? int'(RobRowUnits) : 0;
+        if (needs[r] && int'(occupancy(t, r)) + recent[r] + row + 1 > int'(limit(t, r).minimum))
+          deserves = 0;
+      end
+
+      // Room lent out while the thread was parked returns as the lenders drain
+      if (deserves && lent_resource(t) >= 0) begin
+        if (fe_accept_i[t] == 0) lent_cycles[t]++;
+        deserves = 0;
+      end
+      if (needs[NumResources] &&
+          ysmt_tb_top.u_tlm.sq_held[t] + recent[NumResources] + 1 > int'(SqEntries))
+        deserves = 0;
+
+      if (fe_accept_i[t] != 0 || !deserves) begin
+        starved[t] = 0;
+      end else begin
+        starved[t]++;
+        guard_cycles[t]++;
+        if (starved[t] > longest_starve[t]) longest_starve[t] = starved[t];
+        if (starved[t] == starve_bound + 1) begin
+          fail($sformatf(
+               "thread %0d below its minimums (rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d) not renamed for %0d cycles",
+               t, status_i[t].rob_count, status_i[t].iq0_count, status_i[t].iq1_count,
+               status_i[t].mq_count, status_i[t].fq_count, status_i[t].int_regs,
+               status_i[t].fp_regs, starved[t]));
+        end
+      end
+      presented_prev[t] = fe_valid_i[t];
+    end
+  endfunction
+
+  // Record what each thread took, for the status lag
+  function automatic void take_accepts();
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int h = History - 1; h > 0; h--) taken_history[t][h] = taken_history[t][h-1];
+      for (int r = 0; r <= NumResources; r++) taken_history[t][0][r] = 0;
+      for (int i = 0; i < int'(fe_accept_i[t]) && i < Width; i++) begin
+        bit needs[NumResources + 1];
+        fe_uop_t uop;
+        uop = fe_group_i[t][i];
+        uop_needs(uop, needs);
+        for (int r = 0; r <= NumResources; r++) taken_history[t][0][r] += needs[r];
+        if (uop.serialize && !uop.exception) begin
+          serial_pending[t] = 1;
+          serial_pc[t] = uop.pc;
+          serial_accept[t] = cycle;
+          serial_done[t] = 0;
+        end
+        if (uop.branch) count_checkpoints(t);
+      end
+    end
+  endfunction
+
+  // A branch renamed while its thread already has eight branches unresolved
+  function automatic void count_checkpoints(int t);
+    int unresolved;
+    seq_t seq;
+    bit shared;
+    unresolved = 0;
+    seq = ysmt_tb_top.u_tlm.head_seq[t];
+    for (int n = 0; n < int'(ysmt_tb_top.u_tlm.live_count[t]); n++) begin
+      if (ysmt_tb_top.u_tlm.entries[t][seq].uop.branch && !ysmt_tb_top.u_tlm.entries[t][seq].killed &&
+          !ysmt_tb_top.u_tlm.entries[t][seq].completed)
+        unresolved++;
+      seq++;
+    end
+    shared = static_mode;
+    for (int r = 0; r < NumResources; r++) begin
+      if (shares[t][r] != share_reset(resource_e'(r))) shared = 1;
+    end
+    if (unresolved >= MaxCheckpointsPerThread && shared) checkpoint_full_branches++;
+  endfunction
+
+  // Two flushes in one cycle while a third thread takes a group at the integer pool limit
+  function automatic void count_double_flush();
+    int flushing;
+    int unsigned int_total;
+    bit takes;
+    flushing = 0;
+    int_total = 0;
+    takes = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_i[t].valid) flushing++;
+      int_total += status_i[t].int_regs;
+      if (!flush_i[t].valid && fe_accept_i[t] != 0) takes = 1;
+    end
+    if (flushing >= 2 && takes && int_total + Width >= IntSpare) double_flush_last_reg++;
+  endfunction
+
+  function automatic bit in_window(longint from, longint window);
+    return window != 0 && cycle >= from && cycle < from + window;
+  endfunction
+
+  // Commit wait of serializing micro-ops
+  function automatic void take_serial();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_i[t].valid) begin
+        serial_pending[t] = 0;
+        last_flush[t] = cycle;
+      end
+    end
+    if (cpl_i[PortAluBr].valid && serial_pending[cpl_i[PortAluBr].thread] &&
+        serial_done[cpl_i[PortAluBr].thread] == 0)
+      serial_done[cpl_i[PortAluBr].thread] = cycle;
+    for (int i = 0; i < NumRetireSlots; i++) begin
+      int t;
+      if (!retire_i[i].valid) continue;
+      t = int'(retire_i[i].thread);
+      if (!serial_pending[t] || retire_i[i].pc != serial_pc[t]) continue;
+      serial_pending[t] = 0;
+      if (t != serial_thread || serial_done[t] == 0) continue;
+      for (int w = 0; w < 2; w++) begin
+        if (!in_window(w == 0 ? serial_alone_from : serial_shared_from, serial_window)) continue;
+        serial_samples[w]++;
+        if (cycle - serial_done[t] > commit_wait[w]) commit_wait[w] = cycle - serial_done[t];
+        if (cycle - serial_accept[t] > total_wait[w]) total_wait[w] = cycle - serial_accept[t];
+      end
+    end
+  endfunction
+
+  // Peaks and throughput in the measurement windows
+  function automatic void take_windows();
+    if (peak_thread >= 0) begin
+      for (int r = 0; r < NumResources; r++) begin
+        int unsigned held;
+        held = occupancy(peak_thread, r);
+        if (in_window(peak_alone_from, peak_window) && held > peak_alone[r]) peak_alone[r] = held;
+        if (in_window(peak_shared_from, peak_window) && held > peak_shared[r]) peak_shared[r] = held;
+      end
+    end
+    if (missing_thread >= 0) begin
+      if (in_window(missing_parked_from, missing_window) &&
+          status_i[missing_thread].state == ThreadParked)
+        missing_parked_cycles++;
+      if (in_window(missing_running_from, missing_window) && load_status_i.valid &&
+          int'(load_status_i.thread) == missing_thread && load_status_i.status == LoadMiss)
+        missing_misses++;
+      for (int i = 0; i < NumRetireSlots; i++) begin
+        if (!retire_i[i].valid || retire_i[i].trap) continue;
+        for (int w = 0; w < 2; w++) begin
+          if (!in_window(w == 0 ? missing_parked_from : missing_running_from, missing_window)) continue;
+          if (int'(retire_i[i].thread) == missing_thread) missing_own[w]++;
+          else missing_retired[w]++;
+        end
+      end
+    end
+    if (first_done == 0 && (done_i & active_i) != '0) first_done = cycle;
+  endfunction
+
+  // Settings
+  initial begin
+    string text;
+    cycle = 0;
+    cycles_since_reset = 0;
+    errors = 0;
+    lent_wakes = 0;
+    double_flush_last_reg = 0;
+    checkpoint_full_branches = 0;
+    first_done = 0;
+    if (!$value$plusargs("share_max_printed=%d", max_printed)) max_printed = 20;
+    if (!$value$plusargs("share_starve_bound=%d", starve_bound)) starve_bound = 64;
+    if (!$value$plusargs("share_cover=%s", required_covers)) required_covers = "";
+    if (!$value$plusargs("peak_thread=%d", peak_thread)) peak_thread = -1;
+    if (!$value$plusargs("peak_alone_from=%d", peak_alone_from)) peak_alone_from = 0;
+    if (!$value$plusargs("peak_shared_from=%d", peak_shared_from)) peak_shared_from = 0;
+    if (!$value$plusargs("peak_window=%d", peak_window)) peak_window = 0;
+    if (!$value$plusargs("serial_thread=%d", serial_thread)) serial_thread = -1;
+    if (!$value$plusargs("serial_alone_from=%d", serial_alone_from)) serial_alone_from = 0;
+    if (!$value$plusargs("serial_shared_from=%d", serial_shared_from)) serial_shared_from = 0;
+    if (!$value$plusargs("serial_window=%d", serial_window)) serial_window = 0;
+    if (!$value$plusargs("serial_extra=%d", serial_extra)) serial_extra = CommitPassLimit;
+    if (!$value$plusargs("missing_thread=%d", missing_thread)) missing_thread = -1;
+    if (!$value$plusargs("missing_parked_from=%d", missing_parked_from)) missing_parked_from = 0;
+    if (!$value$plusargs("missing_running_from=%d", missing_running_from)) missing_running_from = 0;
+    if (!$value$plusargs("missing_window=%d", missing_window)) missing_window = 0;
+    missing_min_pct = 85.0;
+    if ($value$plusargs("missing_min_pct=%s", text)) missing_min_pct = text.atoreal();
+    for (int r = 0; r < NumResources; r++) begin
+      peak_alone[r] = 0;
+      peak_shared[r] = 0;
+      peak_total[r] = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        cap_hits[t][r] = 0;
+        above_cap[t][r] = 0;
+      end
+    end
+    for (int w = 0; w < 2; w++) begin
+      serial_samples[w] = 0;
+      commit_wait[w] = 0;
+      total_wait[w] = 0;
+      missing_retired[w] = 0;
+      missing_own[w] = 0;
+    end
+    missing_misses = 0;
+    missing_parked_cycles = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      longest_starve[t] = 0;
+      guard_cycles[t] = 0;
+      lent_cycles[t] = 0;
+      throttled_cycles[t] = 0;
+    end
+    reset_registers();
+    reset_threads();
+  end
+
+  // Step once per cycle
+  always @(posedge clk_i) begin
+    cycle++;
+    if (!rst_ni) begin
+      cycles_since_reset = 0;
+      reset_registers();
+      reset_threads();
+    end else begin
+      cycles_since_reset++;
+      take_wakes();
+      take_throttle();
+      check_caps();
+      take_serial();
+      check_minimums();
+      count_double_flush();
+      take_accepts();
+      take_windows();
+      take_apb();
+    end
+  end
+
+  // A required cover point that was never reached fails the test
+  function automatic void require_cover(string name, longint count);
+    string list;
+    list = {",", required_covers, ","};
+    for (int i = 0; i + name.len() + 2 <= list.len(); i++) begin
+      if (list.substr(i, i + name.len() + 1) == {",", name, ","}) begin
+        if (count == 0) fail($sformatf("cover point %s never reached", name));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void require_caps();
+    int t;
+    int r;
+    string list;
+    string item;
+    int start;
+    list = {required_covers, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] != ",") continue;
+      item = list.substr(start, i - 1);
+      start = i + 1;
+      if ($sscanf(item, "cap:%d:%d", t, r) == 2 && t < NumThreads && r < NumResources) begin
+        if (cap_hits[t][r] == 0)
+          fail($sformatf("cover point %s never reached: thread %0d never held its cap of %s", item,
+                         t, resource_name(r)));
+      end else if ($sscanf(item, "above:%d:%d", t, r) == 2 && t < NumThreads && r < NumResources) begin
+        if (above_cap[t][r] == 0)
+          fail($sformatf("cover point %s never reached: thread %0d never held more than a lowered cap of %s",
+                         item, t, resource_name(r)));
+      end
+    end
+  endfunction
+
+  // Print the figures and the cover points, check the windows
+  function automatic void report();
+    for (int t = 0; t < NumThreads; t++) begin
+      string line;
+      if (!active_i[t]) continue;
+      line = "";
+      for (int r = 0; r < NumResources; r++) begin
+        line = {line, $sformatf(" %s %0d/%0d", resource_name(r), limit(t, r).minimum,
+                                limit(t, r).cap)};
+      end
+      $display("SHARE thread %0d limits at the end (minimum/cap):%s", t, line);
+      line = "";
+      for (int r = 0; r < NumResources; r++) begin
+        line = {line, $sformatf(" %s %0d", resource_name(r), cap_hits[t][r])};
+      end
+      $display("SHARE thread %0d cycles at its cap:%s", t, line);
+      $display("SHARE thread %0d: %0d cycles below its minimums and not renamed, longest run %0d (bound %0d), %0d cycles waiting for lent room, %0d cycles miss-throttled",
+               t, guard_cycles[t], longest_starve[t], starve_bound, lent_cycles[t],
+               throttled_cycles[t]);
+    end
+    $display("SHARE cover: %0d wakes with shares lent out, %0d double flushes at the integer pool limit, %0d branches renamed behind eight unresolved under shares",
+             lent_wakes, double_flush_last_reg, checkpoint_full_branches);
+    require_cover("lent_wake", lent_wakes);
+    require_cover("double_flush_last_reg", double_flush_last_reg);
+    require_cover("checkpoint_exhaustion", checkpoint_full_branches);
+    if (missing_thread >= 0) require_cover("miss_throttle", throttled_cycles[missing_thread]);
+    require_caps();
+
+    if (peak_thread >= 0 && peak_window != 0) begin
+      for (int r = 0; r < NumResources; r++) begin
+        $display("MEASURE peak %s of thread %0d: %0d with the others idle, %0d with them running (cap %0d)",
+                 resource_name(r), peak_thread, peak_alone[r], peak_shared[r],
+                 limit(peak_thread, r).cap);
+        if (peak_alone[r] != peak_shared[r])
+          fail($sformatf("thread %0d peak %s differs: %0d alone, %0d shared", peak_thread,
+                         resource_name(r), peak_alone[r], peak_shared[r]));
+      end
+      if (first_done != 0 && first_done < peak_shared_from + peak_window)
+        fail($sformatf("peak window ends in cycle %0d, the first program ended in %0d",
+                       peak_shared_from + peak_window, first_done));
+    end
+
+    if (serial_thread >= 0 && serial_window != 0) begin
+      $display("MEASURE serializing micro-ops of thread %0d alone: %0d, longest commit wait %0d, longest accept to retire %0d",
+               serial_thread, serial_samples[0], commit_wait[0], total_wait[0]);
+      $display("MEASURE serializing micro-ops of thread %0d shared: %0d, longest commit wait %0d, longest accept to retire %0d (bound %0d more than alone)",
+               serial_thread, serial_samples[1], commit_wait[1], total_wait[1], serial_extra);
+      if (serial_samples[0] == 0 || serial_samples[1] == 0)
+        fail("no serializing micro-op retired in a window");
+      else if (commit_wait[1] > commit_wait[0] + serial_extra)
+        fail($sformatf("commit wait %0d with three streaming threads, %0d alone, bound %0d more",
+                       commit_wait[1], commit_wait[0], serial_extra));
+      if (first_done != 0 && first_done < serial_shared_from + serial_window)
+        fail($sformatf("serial window ends in cycle %0d, the first program ended in %0d",
+                       serial_shared_from + serial_window, first_done));
+    end
+
+    if (missing_thread >= 0 && missing_window != 0) begin
+      real ratio;
+      ratio = (missing_retired[0] > 0) ?
+          100.0 * real'(missing_retired[1]) / real'(missing_retired[0]) : 0.0;
+      $display("MEASURE other threads with thread %0d parked (cycles %0d to %0d): %0d retired, %0.3f per cycle",
+               missing_thread, missing_parked_from, missing_parked_from + missing_window,
+               missing_retired[0], real'(missing_retired[0]) / real'(missing_window));
+      $display("MEASURE other threads with thread %0d missing (cycles %0d to %0d): %0d retired, %0.3f per cycle, thread %0d retired %0d with %0d misses",
+               missing_thread, missing_running_from, missing_running_from + missing_window,
+               missing_retired[1], real'(missing_retired[1]) / real'(missing_window),
+               missing_thread, missing_own[1], missing_misses);
+      $display("MEASURE fairness with a missing thread: the others keep %0.1f%% (target %0.1f%%)",
+               ratio, missing_min_pct);
+      if (missing_parked_cycles != missing_window)
+        fail($sformatf("thread %0d parked for %0d of the %0d cycles of the first window",
+                       missing_thread, missing_parked_cycles, missing_window));
+      if (missing_own[1] == 0 || missing_misses == 0)
+        fail($sformatf("thread %0d retired %0d with %0d misses in the second window",
+                       missing_thread, missing_own[1], missing_misses));
+      if (first_done != 0 && first_done < missing_running_from + missing_window)
+        fail($sformatf("missing-thread window ends in cycle %0d, the first program ended in %0d",
+                       missing_running_from + missing_window, first_done));
+      else if (ratio < missing_min_pct)
+        fail($sformatf("the other threads keep %0.1f%% of their throughput", ratio));
+    end
+    $display("SHARE errors: %0d", errors);
+  endfunction
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
