@@ -455,7 +455,7 @@ registers and the reorder buffer.
 
 The fairness tests with one missing thread run ``miss_chase`` on thread 0, a
 chain of dependent loads that all miss with a refill latency of 300 cycles, and
-``mt_identical`` on the other three. Thread 0 is parked from cycle 10 and woken
+``mt_identical`` on the other three. Thread 0 is parked from cycle 20 and woken
 in cycle 10,000. The other threads' retired instructions in cycles 11,000 to
 19,000 must reach 85% of those in cycles 1,000 to 9,000. The test prints the
 figure on a ``MEASURE`` line and also requires that thread 0 retires and misses

@@ -628,9 +628,10 @@ module ysmt_tb_top;
   endtask
 
   task automatic share_schedule();
-    if (share_writes_at != 0 && cycle == share_writes_at) begin
+    if (share_writes_at != 0 && cycle >= share_writes_at) begin
       $display("[%0d] %s: writing shares %s", cycle, test_name, share_writes_late);
       write_shares(share_writes_late);
+      share_writes_at = 0;
     end
 
     // Wake the parked thread once others hold part of its minimum, or give up after a while
