@@ -356,8 +356,9 @@ least, because a thread holds whole rows.
                          only fall until it is under the new cap
    Minimums              A running thread that presents a group, whose first micro-op fits
                          under its minimums with the groups of the last five cycles counted, and
-                         that has no flush in the last eight cycles, no walk-back and no
-                         serializing micro-op in flight, is renamed within 64 cycles. Cycles in
+                         that has no flush in the last eight cycles, no walk-back, no
+                         serializing micro-op in flight and room in its redirect log (four
+                         mispredicted branches not retired), is renamed within 64 cycles. Cycles in
                          which other threads still hold part of its minimum after a wake are
                          counted apart and not checked
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
@@ -434,8 +435,12 @@ The block counts these cover points, and a test that names one in
    ``share_small_caps_mt4``             Four random programs under small caps and minimums
    ``share_lent_wake``                  Thread 1 parked while three ``share_fill`` threads borrow its
                                         minimums, woken while they are lent out
-   ``share_double_flush_last_reg``,     Integer caps of the whole pool, so that one thread can take the
-   ``share_double_flush_last_reg_s24``  last free register while two others flush
+   ``share_double_flush_last_reg``,     Two threads that hold most of the integer pool behind divides
+   ``share_double_flush_last_reg_s24``  (``int_hog``), a thread of environment calls (``trap_loop``) and a
+                                        thread of mispredicts. The last two have no integer minimum and a
+                                        cap of the whole pool, so they can take the last free register.
+                                        Two flushes in one cycle need a full flush, because only one
+                                        mispredict is resolved per cycle
    ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
                                         of checkpoints
    ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three
@@ -444,7 +449,8 @@ The block counts these cover points, and a test that names one in
    ``static_mt4_random``                Four random programs in static mode
    ``serial_commit_wait_dynamic``,      A thread of CSR accesses alone, then against three streaming
    ``serial_commit_wait_static``        threads (review finding 8). Its longest wait from completion to
-                                        retire may grow by three cycles at most
+                                        retire may grow by six cycles in dynamic mode and by three in
+                                        static mode, the bounds of the commit choice
    ``fairness_missing_dynamic``,        Fairness with one missing thread, see below
    ``fairness_missing_static``
    ===================================  ==================================================================

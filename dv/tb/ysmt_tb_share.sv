@@ -78,6 +78,7 @@ module ysmt_tb_share
   longint      serial_accept  [NumThreads];
   longint      serial_done    [NumThreads];
   longint      starve_bound;
+  seq_t        redirect_log   [NumThreads][$];
 
   // Cover points
   longint      lent_wakes;
@@ -206,6 +207,7 @@ module ysmt_tb_share
       running_for[t] = 0;
       presented_prev[t] = 0;
       serial_pending[t] = 0;
+      redirect_log[t].delete();
       for (int h = 0; h < History; h++) begin
         for (int r = 0; r <= NumResources; r++) taken_history[t][h][r] = 0;
       end
@@ -431,7 +433,7 @@ module ysmt_tb_share
       uop_needs(first, needs);
       deserves = fe_valid_i[t] && presented_prev[t] && running_for[t] > StatusLag &&
           cycles_since_reset > 16 && cycle - last_flush[t] > RecoveryQuiet && !serial_pending[t] &&
-          !(first.serialize && !first.exception) &&
+          !(first.serialize && !first.exception) && redirect_log[t].size() < RedirectLogDepth &&
           int'(status_i[t].rob_count) <= int'(ysmt_tb_top.u_tlm.live_count[t]);
       for (int r = 0; r < NumResources; r++) begin
         int row;
@@ -529,6 +531,29 @@ module ysmt_tb_share
     return window != 0 && cycle >= from && cycle < from + window;
   endfunction
 
+  // Redirect log: a mispredict appends its branch, and the branch leaves it when it retires
+  function automatic void take_redirect_log();
+    for (int t = 0; t < NumThreads; t++) begin
+      seq_t kept[$];
+      if (flush_i[t].valid) begin
+        if (flush_i[t].all) begin
+          redirect_log[t].delete();
+        end else begin
+          kept.delete();
+          foreach (redirect_log[t][i]) begin
+            if (!seq_killed(flush_i[t], redirect_log[t][i])) kept.push_back(redirect_log[t][i]);
+          end
+          redirect_log[t] = kept;
+          redirect_log[t].push_back(flush_i[t].boundary - 1'b1);
+        end
+      end
+      while (redirect_log[t].size() != 0 &&
+             (!ysmt_tb_top.u_tlm.entries[t][redirect_log[t][0]].live ||
+              ysmt_tb_top.u_tlm.entries[t][redirect_log[t][0]].killed))
+        void'(redirect_log[t].pop_front());
+    end
+  endfunction
+
   // Commit wait of serializing micro-ops
   function automatic void take_serial();
     for (int t = 0; t < NumThreads; t++) begin
@@ -537,6 +562,7 @@ module ysmt_tb_share
         last_flush[t] = cycle;
       end
     end
+    take_redirect_log();
     if (cpl_i[PortAluBr].valid && serial_pending[cpl_i[PortAluBr].thread] &&
         serial_done[cpl_i[PortAluBr].thread] == 0)
       serial_done[cpl_i[PortAluBr].thread] = cycle;
