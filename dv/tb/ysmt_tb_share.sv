@@ -740,6 +740,11 @@ module ysmt_tb_share
         line = {line, $sformatf(" %s %0d", resource_name(r), cap_hits[t][r])};
       end
       $display("SHARE thread %0d cycles at its cap:%s", t, line);
+      line = "";
+      for (int r = 0; r < NumResources; r++) begin
+        line = {line, $sformatf(" %s %0d", resource_name(r), above_cap[t][r])};
+      end
+      $display("SHARE thread %0d cycles above its cap in force:%s", t, line);
       $display("SHARE thread %0d: %0d cycles below its minimums and not renamed, longest run %0d (bound %0d), %0d cycles waiting for lent room, %0d cycles miss-throttled",
                t, guard_cycles[t], longest_starve[t], starve_bound, lent_cycles[t],
                throttled_cycles[t]);
