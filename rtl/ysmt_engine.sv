@@ -80,17 +80,15 @@ module ysmt_engine
   logic [NumThreads-1:0][31:0] retired_count;
   logic [NumThreads-1:0][31:0] issued_count;
   logic [NumThreads-1:0][31:0] replayed_count;
+  logic [NumThreads-1:0] replay_throttled;
+  logic [15:0] replay_threshold;
+  logic [15:0] replay_decay;
+  replay_apply_t replay_apply;
 
   // Shares, mode and throttles
   logic mode_static;
   thread_shares_t [NumThreads-1:0] shares;
   logic [NumThreads-1:0] miss_throttled;
-  logic [NumThreads-1:0] replay_throttled;
-  replay_apply_t replay_apply;
-
-  // The replay unit is not built yet, so no load status is applied and nothing is throttled
-  assign replay_apply = '0;
-  assign replay_throttled = '0;
 
   // Rename and dispatch
   ysmt_rename_dispatch u_rename_dispatch (
@@ -113,6 +111,7 @@ module ysmt_engine
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i(miss_throttled),
+      .replay_apply_i  (replay_apply),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -163,13 +162,18 @@ module ysmt_engine
       .rob_alloc_i    (rob_alloc),
       .flush_i        (flush),
       .div_idle_i     (div_idle_i),
-      .cpl_i          (cpl_i),
-      .load_status_i  (load_status_i),
-      .issue_o        (issue_o),
-      .wakeup_o       (wakeup),
-      .queue_free_o   (queue_free),
-      .alu_port_load_o(alu_port_load),
-      .queue_count_o  (queue_count)
+      .cpl_i             (cpl_i),
+      .load_status_i     (load_status_i),
+      .replay_threshold_i(replay_threshold),
+      .replay_decay_i    (replay_decay),
+      .issue_o           (issue_o),
+      .wakeup_o          (wakeup),
+      .queue_free_o      (queue_free),
+      .alu_port_load_o   (alu_port_load),
+      .queue_count_o     (queue_count),
+      .replay_apply_o    (replay_apply),
+      .replayed_count_o  (replayed_count),
+      .replay_throttled_o(replay_throttled)
   );
 
   // Registers and counters
@@ -186,15 +190,17 @@ module ysmt_engine
       .apb_pslverr_o   (apb_pslverr_o),
       .retire_i        (retire_o),
       .issue_i         (issue_o),
-      .thread_state_i  (thread_state),
-      .miss_throttled_i(miss_throttled),
+      .thread_state_i    (thread_state),
+      .miss_throttled_i  (miss_throttled),
       .replay_throttled_i(replay_throttled),
-      .mode_static_o   (mode_static),
-      .shares_o        (shares),
-      .thread_ctrl_o   (thread_ctrl),
-      .retired_count_o (retired_count),
-      .issued_count_o  (issued_count),
-      .replayed_count_o(replayed_count)
+      .replayed_count_i  (replayed_count),
+      .mode_static_o     (mode_static),
+      .shares_o          (shares),
+      .thread_ctrl_o     (thread_ctrl),
+      .retired_count_o   (retired_count),
+      .issued_count_o    (issued_count),
+      .replay_threshold_o(replay_threshold),
+      .replay_decay_o    (replay_decay)
   );
 
   assign flush_o = flush;
