@@ -6,7 +6,7 @@
 
   la t0, handler
   csrw mtvec, t0
-  li s2, 300
+  li s2, 75
   li a0, 0
 
 1:
