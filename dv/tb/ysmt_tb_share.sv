@@ -451,7 +451,9 @@ module ysmt_tb_share
           ysmt_tb_top.u_tlm.sq_held[t] + recent[NumResources] + 1 > int'(SqEntries))
         deserves = 0;
 
-      if (fe_accept_i[t] != 0 || !deserves) begin
+      // In dynamic mode a thread with fewer micro-ops in flight wins the choice, so a cycle in
+      // which another thread is renamed ends the count. Static mode rotates and checks them all.
+      if (fe_accept_i[t] != 0 || !deserves || (!static_mode && fe_accept_i != '0)) begin
         starved[t] = 0;
       end else begin
         starved[t]++;
