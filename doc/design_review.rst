@@ -96,8 +96,11 @@ listed in the verification chapter and run by ``make test``.
      - High
      - A committable head passed over for three cycles wins. Static mode uses
        round-robin for commit and the walker.
-     - Unit test ``rob`` (passed-over bound). Static mode is not built, so its
-       half of the case is not covered
+     - Unit test ``rob`` (passed-over bound), ``serial_commit_wait_dynamic``
+       and ``serial_commit_wait_static``, in which a thread of CSR accesses
+       waits at most 7 cycles from completion to retire against three
+       streaming threads (4 alone) in dynamic mode and 5 in static mode. The
+       walker's order in static mode is not measured apart
    * - 9
      - With one divider, four threads with a ready divide waited up to three
        divide latencies, past the progress bound.
@@ -109,14 +112,17 @@ listed in the verification chapter and run by ``make test``.
        and port binding added a serial choice over four slots.
      - High
      - Allowances are registered a cycle ahead. ALU port order is precomputed.
-     - Not yet covered: synthesis at 320 MHz and the share tests are not built
+     - The share tests run the registered allowances. Synthesis at 320 MHz is
+       reported in the synthesis chapter
    * - 11
      - The miss throttle opened for about five cycles after each refill of a
        dependent-miss chain, and the missing thread grew to fill the memory
        queue.
      - Medium
      - The throttle is held for 16 cycles after a missed head load completes.
-     - Not yet covered: throttling is not built
+     - ``fairness_missing_dynamic`` and ``fairness_missing_static``. The share
+       checker also requires ``miss_throttled`` six cycles after a missed load
+       reaches the head, in every test. The 16-cycle hold is not checked
    * - 12
      - With one select cycle of shadow, a random mix with 20% misses replays
        about 7 to 12% of issues, near the 10% target.
@@ -157,15 +163,18 @@ listed in the verification chapter and run by ``make test``.
      - High
      - A thread is eligible only when its next micro-op fits its allowances.
      - ``mt_eligibility_fq`` measures the integer thread's rename rate while
-       another thread waits for FQ room. The thread keeps 31.9% of its rate
-       alone against the test's own 50% check (known issue). Shares, which
-       the requirements' fairness rests on, are not built
+       another thread waits for FQ room. With shares built the thread keeps
+       32.1% of its rate alone against the test's own 50% check (known
+       issue). The FQ-bound threads still win the choice with one micro-op at
+       a time, and no share limits the integer thread
    * - 17
      - A fixed one-group reserve in the allowances made small shares unusable
        and hung a thread whose cap was four.
      - High
      - Allowances subtract the exact counts of the groups in R1 and R2.
-     - ``last_free_registers`` for the global pools. Shares are not built yet
+     - ``last_free_registers`` for the global pools, ``share_small_caps_mt4``
+       (a cap of four IQ0 entries reached) and
+       ``static_peaks_isolation`` (every quarter reached)
    * - 18
      - Free-list banks gave one register per cycle each, so a thread's rename
        rate revealed where other tenants' registers lay.

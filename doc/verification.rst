@@ -575,15 +575,20 @@ counted from the ports by the reference model.
 What is not covered yet
 -----------------------
 
-Static mode, the per-thread minimums and caps, a parked thread woken while its
-shares are lent out and the fairness target with one missing thread are not
-tested yet, because shares are not built. A flush in
+The share block checks caps exactly, but the minimums only as a bound on the
+wait of a thread, because the allocation rule counts groups in R1 and R2 and
+units freed in the previous cycle that ``status_o`` does not show yet. Its ROB
+occupancy is a lower bound, the rows that ``rob_count`` entries need. It checks
+the miss throttle only in one direction, so a throttle that stays on too long
+or ignores its 16-cycle hold is not caught. The two double-flush share tests do
+not reach their cover point yet, and the walker's round-robin order in static
+mode is not measured apart. A flush in
 the exact cycle in which a load, multiply or FP micro-op is selected cannot be
 seen at the ports, because a micro-op killed in S+1 is never presented. The
 finding 4 tests create many ready micro-ops of those classes killed by flushes
 and count them, and the result check at retire and the comparison with the
 reference catch an early wakeup of another thread's register. The
-reference model does not track shares. It checks progress only for the oldest
+reference model leaves shares to the share block. It checks progress only for the oldest
 unissued micro-op of a thread, from the cycle in which its sources are
 readable by the port timing. Dropped issues cannot be seen at the ports, so
 the model checks the replayed counts against bounds and never exactly, and it
