@@ -78,7 +78,7 @@ the verification plan and the design review table.
 | Rename bandwidth, four threads of independent micro-ops (half ALU, a quarter loads, an eighth stores, an eighth multiplies), loads hitting, 10,000 cycles | at least 3.5 per cycle | 4.000 per cycle | `make test` (`mt_rename_bandwidth`) |
 | Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
 | Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 4 cycles) | `make test` (reference model) |
-| Fairness, one thread missing at 300 cycles | others keep 85% | not measured | |
+| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 98.6% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
@@ -99,18 +99,22 @@ are listed in `dv/tests/known_failures.list` and below.
   replay throttle are not built. The `MODE`, `REPLAY_THRESHOLD` and
   `REPLAY_DECAY` registers hold their values but have no effect, and the
   replayed counters read zero.
-- The fairness target with one missing thread and the replay target are not
-  measured, because they need load misses, which need the replay unit.
 - Timing at 320 MHz has not been closed. `make synth` times single units before
   placement only, and the full design has not been synthesized or laid out.
 - The coverage, formal and mutants targets do not exist yet.
 - When a thread's whole group is taken, its next micro-op is not visible, so a
   thread stays eligible only when every allowance has room. A lone thread
   whose next micro-op does not fit renames only every other cycle.
-- In `mt_eligibility_fq` an integer thread keeps 31.9% of the rename rate it
+- In `mt_eligibility_fq` an integer thread keeps 32.1% of the rename rate it
   has alone while another thread waits for FQ room, against the test's own
-  check of 50%. Without shares the thread with fewest micro-ops in flight wins
-  whenever FQ has room.
+  check of 50%. The FQ-bound threads have fewer micro-ops in flight and win the
+  choice whenever one FQ entry frees, and no share limits the integer thread.
+- In static mode a thread's peak IQ1 occupancy depends on the other threads
+  (3 alone, 5 beside three threads that fill their quarters in
+  `static_peaks_isolation`), because ALU micro-ops are bound to IQ0 or IQ1 by
+  the port load of all threads.
+- The two double-flush share tests never line up two flushes with the integer
+  pool within four registers of full, so their cover point fails.
 - The ALU port order counts the R1 group as presented rather than as admitted.
 - `status_o` register counts lag one cycle after a restore, and `rob_count`
   includes killed entries until the walk-back has passed them.
