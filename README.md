@@ -111,8 +111,8 @@ are listed in `dv/tests/known_failures.list` and below.
   choice whenever one FQ entry frees, and no share limits the integer thread.
 - In static mode a thread's peak IQ1 occupancy depends on the other threads
   (3 alone, 5 beside three threads that fill their quarters in
-  `static_peaks_isolation`), because ALU micro-ops are bound to IQ0 or IQ1 by
-  the port load of all threads.
+  `static_peaks_isolation`). The likely cause is that ALU micro-ops are bound
+  to IQ0 or IQ1 by the port load of all threads.
 - The two double-flush share tests never line up two flushes with the integer
   pool within four registers of full, so their cover point fails.
 - The ALU port order counts the R1 group as presented rather than as admitted.
