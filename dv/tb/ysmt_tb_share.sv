@@ -49,77 +49,77 @@ module ysmt_tb_share
   localparam int unsigned MissThrottleDelay = 6;
 
   // Register model
-  share_t      shares         [NumThreads][NumResources];
-  bit          static_mode;
-  logic [15:0] replay_threshold;
-  logic [15:0] replay_decay;
+  share_t             shares                   [  NumThreads] [NumResources];
+  bit                 static_mode;
+  logic        [15:0] replay_threshold;
+  logic        [15:0] replay_decay;
 
   // Occupancy bounds
-  int          ceiling        [NumThreads][NumResources];
-  longint      settle_until   [NumThreads][NumResources];
-  longint      cap_hits       [NumThreads][NumResources];
-  longint      above_cap      [NumThreads][NumResources];
-  int unsigned peak_total     [NumResources];
-  int unsigned taken_history  [NumThreads][History][NumResources + 1];
+  int                 ceiling                  [  NumThreads] [NumResources];
+  longint             settle_until             [  NumThreads] [NumResources];
+  longint             cap_hits                 [  NumThreads] [NumResources];
+  longint             above_cap                [  NumThreads] [NumResources];
+  int unsigned        peak_total               [NumResources];
+  int unsigned        taken_history            [  NumThreads] [     History] [NumResources + 1];
 
   // Minimum guarantee
-  longint      starved        [NumThreads];
-  longint      longest_starve [NumThreads];
-  longint      lent_cycles    [NumThreads];
-  bit          throttled      [NumThreads];
-  longint      throttled_cycles[NumThreads];
-  longint      miss_head_since[NumThreads];
-  longint      guard_cycles   [NumThreads];
-  longint      last_flush     [NumThreads];
-  int unsigned running_for    [NumThreads];
-  bit          presented_prev [NumThreads];
-  bit          serial_pending [NumThreads];
-  xlen_t       serial_pc      [NumThreads];
-  longint      serial_accept  [NumThreads];
-  longint      serial_done    [NumThreads];
-  longint      starve_bound;
-  seq_t        redirect_log   [NumThreads][$];
+  longint             starved                  [  NumThreads];
+  longint             longest_starve           [  NumThreads];
+  longint             lent_cycles              [  NumThreads];
+  bit                 throttled                [  NumThreads];
+  longint             throttled_cycles         [  NumThreads];
+  longint             miss_head_since          [  NumThreads];
+  longint             guard_cycles             [  NumThreads];
+  longint             last_flush               [  NumThreads];
+  int unsigned        running_for              [  NumThreads];
+  bit                 presented_prev           [  NumThreads];
+  bit                 serial_pending           [  NumThreads];
+  xlen_t              serial_pc                [  NumThreads];
+  longint             serial_accept            [  NumThreads];
+  longint             serial_done              [  NumThreads];
+  longint             starve_bound;
+  seq_t               redirect_log             [  NumThreads] [           $];
 
   // Cover points
-  longint      lent_wakes;
-  longint      double_flush_last_reg;
-  longint      checkpoint_full_branches;
-  string       required_covers;
+  longint             lent_wakes;
+  longint             double_flush_last_reg;
+  longint             checkpoint_full_branches;
+  string              required_covers;
 
   // Peak occupancy of one thread in two windows
-  int          peak_thread;
-  longint      peak_alone_from;
-  longint      peak_shared_from;
-  longint      peak_window;
-  int unsigned peak_alone     [NumResources];
-  int unsigned peak_shared    [NumResources];
+  int                 peak_thread;
+  longint             peak_alone_from;
+  longint             peak_shared_from;
+  longint             peak_window;
+  int unsigned        peak_alone               [NumResources];
+  int unsigned        peak_shared              [NumResources];
 
   // Serializing micro-op waits in two windows
-  int          serial_thread;
-  longint      serial_alone_from;
-  longint      serial_shared_from;
-  longint      serial_window;
-  longint      serial_extra;
-  longint      serial_samples [2];
-  longint      commit_wait    [2];
-  longint      total_wait     [2];
+  int                 serial_thread;
+  longint             serial_alone_from;
+  longint             serial_shared_from;
+  longint             serial_window;
+  longint             serial_extra;
+  longint             serial_samples           [           2];
+  longint             commit_wait              [           2];
+  longint             total_wait               [           2];
 
   // Throughput of the other threads with one thread parked and missing
-  int          missing_thread;
-  longint      missing_parked_from;
-  longint      missing_running_from;
-  longint      missing_window;
-  real         missing_min_pct;
-  longint      missing_retired[2];
-  longint      missing_own    [2];
-  longint      missing_misses;
-  longint      missing_parked_cycles;
-  longint      first_done;
+  int                 missing_thread;
+  longint             missing_parked_from;
+  longint             missing_running_from;
+  longint             missing_window;
+  real                missing_min_pct;
+  longint             missing_retired          [           2];
+  longint             missing_own              [           2];
+  longint             missing_misses;
+  longint             missing_parked_cycles;
+  longint             first_done;
 
-  longint      cycle;
-  longint      cycles_since_reset;
-  int unsigned errors;
-  int unsigned max_printed;
+  longint             cycle;
+  longint             cycles_since_reset;
+  int unsigned        errors;
+  int unsigned        max_printed;
 
   assign error_count_o = errors;
 
@@ -221,8 +221,11 @@ module ysmt_tb_share
     for (int other = 0; other < NumThreads; other++) begin
       if (other != t) minimums += int'(shares[other][r].minimum);
     end
-    return value.minimum > value.cap || value.cap > resource_pool(resource_e'(r)) ||
-        minimums > int'(resource_pool(resource_e'(r)));
+    return value.minimum > value.cap || value.cap > resource_pool(
+        resource_e'(r)
+    ) || minimums > int'(resource_pool(
+        resource_e'(r)
+    ));
   endfunction
 
   // Check one APB access to the share, mode and throttle registers
@@ -238,7 +241,8 @@ module ysmt_tb_share
     // Mode and throttle registers
     if (apb_paddr_i == AddrMode || apb_paddr_i == AddrReplayThreshold ||
         apb_paddr_i == AddrReplayDecay) begin
-      if (apb_pslverr_i) fail($sformatf("access to register %h answered with an error", apb_paddr_i));
+      if (apb_pslverr_i)
+        fail($sformatf("access to register %h answered with an error", apb_paddr_i));
       if (apb_pwrite_i) begin
         if (apb_paddr_i == AddrMode) begin
           if (static_mode != apb_pwdata_i[0]) begin
@@ -268,7 +272,8 @@ module ysmt_tb_share
     t = offset / ThreadStride;
     r = (offset % ThreadStride) / 4;
     if (t >= NumThreads || r >= NumResources || apb_paddr_i[1:0] != 2'b00) begin
-      if (!apb_pslverr_i) fail($sformatf("unmapped address %h answered without an error", apb_paddr_i));
+      if (!apb_pslverr_i)
+        fail($sformatf("unmapped address %h answered without an error", apb_paddr_i));
       return;
     end
     if (apb_pwrite_i) begin
@@ -276,8 +281,15 @@ module ysmt_tb_share
       value.cap = apb_pwdata_i[16+ShareW-1:16];
       refused = share_write_refused(t, r, value);
       if (refused != apb_pslverr_i) begin
-        fail($sformatf("SHARE(%0d,%0d) write of minimum %0d cap %0d answered with error %0d, expected %0d",
-                       t, r, value.minimum, value.cap, apb_pslverr_i, refused));
+        fail($sformatf(
+             "SHARE(%0d,%0d) write of minimum %0d cap %0d answered with error %0d, expected %0d",
+             t,
+             r,
+             value.minimum,
+             value.cap,
+             apb_pslverr_i,
+             refused
+             ));
       end
       if (!refused) begin
         shares[t][r] = value;
@@ -324,9 +336,10 @@ module ysmt_tb_share
     r = lent_resource(t);
     if (r < 0) return;
     lent_wakes++;
-    $display("[%0d] SHARE: thread %0d woken while the others hold %0d of %0d %s, its minimum is %0d",
-             cycle, t, total_held(r) - occupancy(t, r), resource_pool(resource_e'(r)),
-             resource_name(r), limit(t, r).minimum);
+    $display(
+        "[%0d] SHARE: thread %0d woken while the others hold %0d of %0d %s, its minimum is %0d",
+        cycle, t, total_held(r) - occupancy(t, r), resource_pool(resource_e'(r)), resource_name(r),
+        limit(t, r).minimum);
   endfunction
 
   function automatic int unsigned total_held(int r);
@@ -345,11 +358,19 @@ module ysmt_tb_share
         int held;
         int cap;
         held = int'(occupancy(t, r));
-        cap = cap_in_force(t, r);
+        cap  = cap_in_force(t, r);
         total += held;
         if (held > ceiling[t][r]) begin
-          fail($sformatf("thread %0d holds %0d %s, cap %0d (bound %0d)", t, held, resource_name(r),
-                         cap, ceiling[t][r]));
+          fail($sformatf(
+               "thread %0d holds %0d %s, cap %0d (bound %0d)",
+               t,
+               held,
+               resource_name(
+                   r
+               ),
+               cap,
+               ceiling[t][r]
+               ));
           ceiling[t][r] = held;
         end
         if (at_cap(t, r, held)) cap_hits[t][r]++;
@@ -366,7 +387,7 @@ module ysmt_tb_share
   function automatic void take_throttle();
     for (int t = 0; t < NumThreads; t++) begin
       seq_t head;
-      bit miss_head;
+      bit   miss_head;
       if (status_i[t].miss_throttled != throttled[t]) begin
         throttled[t] = status_i[t].miss_throttled;
         for (int r = 0; r < NumResources; r++) limit_changed(t, r);
@@ -382,8 +403,11 @@ module ysmt_tb_share
       if (!miss_head) miss_head_since[t] = 0;
       else if (miss_head_since[t] == 0) miss_head_since[t] = cycle;
       if (miss_head && cycle - miss_head_since[t] == MissThrottleDelay && !throttled[t]) begin
-        fail($sformatf("thread %0d not miss-throttled %0d cycles after a missed load reached its head",
-                       t, MissThrottleDelay));
+        fail($sformatf(
+             "thread %0d not miss-throttled %0d cycles after a missed load reached its head",
+             t,
+             MissThrottleDelay
+             ));
       end
     end
   endfunction
@@ -401,11 +425,11 @@ module ysmt_tb_share
           needs[ResIq0] = 1;
           needs[ResIq1] = 1;
         end
-        UopBranch:          needs[ResIq0] = 1;
-        UopMul, UopDiv:     needs[ResIq1] = 1;
-        UopLoad, UopStore:  needs[ResMq] = 1;
-        UopFp:              needs[ResFq] = 1;
-        default:            ;
+        UopBranch:         needs[ResIq0] = 1;
+        UopMul, UopDiv:    needs[ResIq1] = 1;
+        UopLoad, UopStore: needs[ResMq] = 1;
+        UopFp:             needs[ResFq] = 1;
+        default:           ;
       endcase
     end
     if (uop.uop_class == UopStore) needs[NumResources] = 1;
@@ -462,9 +486,16 @@ module ysmt_tb_share
         if (starved[t] == starve_bound + 1) begin
           fail($sformatf(
                "thread %0d below its minimums (rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d) not renamed for %0d cycles",
-               t, status_i[t].rob_count, status_i[t].iq0_count, status_i[t].iq1_count,
-               status_i[t].mq_count, status_i[t].fq_count, status_i[t].int_regs,
-               status_i[t].fp_regs, starved[t]));
+               t,
+               status_i[t].rob_count,
+               status_i[t].iq0_count,
+               status_i[t].iq1_count,
+               status_i[t].mq_count,
+               status_i[t].fq_count,
+               status_i[t].int_regs,
+               status_i[t].fp_regs,
+               starved[t]
+               ));
         end
       end
       presented_prev[t] = fe_valid_i[t];
@@ -495,9 +526,9 @@ module ysmt_tb_share
 
   // A branch renamed while its thread already has eight branches unresolved
   function automatic void count_checkpoints(int t);
-    int unresolved;
+    int   unresolved;
     seq_t seq;
-    bit shared;
+    bit   shared;
     unresolved = 0;
     seq = ysmt_tb_top.u_tlm.head_seq[t];
     for (int n = 0; n < int'(ysmt_tb_top.u_tlm.live_count[t]); n++) begin
@@ -552,7 +583,7 @@ module ysmt_tb_share
       while (redirect_log[t].size() != 0 &&
              (!ysmt_tb_top.u_tlm.entries[t][redirect_log[t][0]].live ||
               ysmt_tb_top.u_tlm.entries[t][redirect_log[t][0]].killed))
-        void'(redirect_log[t].pop_front());
+      void'(redirect_log[t].pop_front());
     end
   endfunction
 
@@ -591,20 +622,25 @@ module ysmt_tb_share
         int unsigned held;
         held = occupancy(peak_thread, r);
         if (in_window(peak_alone_from, peak_window) && held > peak_alone[r]) peak_alone[r] = held;
-        if (in_window(peak_shared_from, peak_window) && held > peak_shared[r]) peak_shared[r] = held;
+        if (in_window(peak_shared_from, peak_window) && held > peak_shared[r])
+          peak_shared[r] = held;
       end
     end
     if (missing_thread >= 0) begin
-      if (in_window(missing_parked_from, missing_window) &&
-          status_i[missing_thread].state == ThreadParked)
+      if (in_window(
+              missing_parked_from, missing_window
+          ) && status_i[missing_thread].state == ThreadParked)
         missing_parked_cycles++;
-      if (in_window(missing_running_from, missing_window) && load_status_i.valid &&
-          int'(load_status_i.thread) == missing_thread && load_status_i.status == LoadMiss)
+      if (in_window(
+              missing_running_from, missing_window
+          ) && load_status_i.valid && int'(load_status_i.thread) == missing_thread &&
+              load_status_i.status == LoadMiss)
         missing_misses++;
       for (int i = 0; i < NumRetireSlots; i++) begin
         if (!retire_i[i].valid || retire_i[i].trap) continue;
         for (int w = 0; w < 2; w++) begin
-          if (!in_window(w == 0 ? missing_parked_from : missing_running_from, missing_window)) continue;
+          if (!in_window(w == 0 ? missing_parked_from : missing_running_from, missing_window))
+            continue;
           if (int'(retire_i[i].thread) == missing_thread) missing_own[w]++;
           else missing_retired[w]++;
         end
@@ -642,11 +678,11 @@ module ysmt_tb_share
     missing_min_pct = 85.0;
     if ($value$plusargs("missing_min_pct=%s", text)) missing_min_pct = text.atoreal();
     for (int r = 0; r < NumResources; r++) begin
-      peak_alone[r] = 0;
+      peak_alone[r]  = 0;
       peak_shared[r] = 0;
-      peak_total[r] = 0;
+      peak_total[r]  = 0;
       for (int t = 0; t < NumThreads; t++) begin
-        cap_hits[t][r] = 0;
+        cap_hits[t][r]  = 0;
         above_cap[t][r] = 0;
       end
     end
@@ -708,20 +744,34 @@ module ysmt_tb_share
     string list;
     string item;
     int start;
-    list = {required_covers, ","};
+    list  = {required_covers, ","};
     start = 0;
     for (int i = 0; i < list.len(); i++) begin
       if (list[i] != ",") continue;
-      item = list.substr(start, i - 1);
+      item  = list.substr(start, i - 1);
       start = i + 1;
       if ($sscanf(item, "cap:%d:%d", t, r) == 2 && t < NumThreads && r < NumResources) begin
         if (cap_hits[t][r] == 0)
-          fail($sformatf("cover point %s never reached: thread %0d never held its cap of %s", item,
-                         t, resource_name(r)));
-      end else if ($sscanf(item, "above:%d:%d", t, r) == 2 && t < NumThreads && r < NumResources) begin
+          fail($sformatf(
+               "cover point %s never reached: thread %0d never held its cap of %s",
+               item,
+               t,
+               resource_name(
+                   r
+               )
+               ));
+      end else if ($sscanf(
+              item, "above:%d:%d", t, r
+          ) == 2 && t < NumThreads && r < NumResources) begin
         if (above_cap[t][r] == 0)
-          fail($sformatf("cover point %s never reached: thread %0d never held more than a lowered cap of %s",
-                         item, t, resource_name(r)));
+          fail($sformatf(
+               "cover point %s never reached: thread %0d never held more than a lowered cap of %s",
+               item,
+               t,
+               resource_name(
+                   r
+               )
+               ));
       end
     end
   endfunction
@@ -733,8 +783,9 @@ module ysmt_tb_share
       if (!active_i[t]) continue;
       line = "";
       for (int r = 0; r < NumResources; r++) begin
-        line = {line, $sformatf(" %s %0d/%0d", resource_name(r), limit(t, r).minimum,
-                                limit(t, r).cap)};
+        line = {
+          line, $sformatf(" %s %0d/%0d", resource_name(r), limit(t, r).minimum, limit(t, r).cap)
+        };
       end
       $display("SHARE thread %0d limits at the end (minimum/cap):%s", t, line);
       line = "";
@@ -747,12 +798,13 @@ module ysmt_tb_share
         line = {line, $sformatf(" %s %0d", resource_name(r), above_cap[t][r])};
       end
       $display("SHARE thread %0d cycles above its cap in force:%s", t, line);
-      $display("SHARE thread %0d: %0d cycles below its minimums and not renamed, longest run %0d (bound %0d), %0d cycles waiting for lent room, %0d cycles miss-throttled",
-               t, guard_cycles[t], longest_starve[t], starve_bound, lent_cycles[t],
-               throttled_cycles[t]);
+      $display(
+          "SHARE thread %0d: %0d cycles below its minimums and not renamed, longest run %0d (bound %0d), %0d cycles waiting for lent room, %0d cycles miss-throttled",
+          t, guard_cycles[t], longest_starve[t], starve_bound, lent_cycles[t], throttled_cycles[t]);
     end
-    $display("SHARE cover: %0d wakes with shares lent out, %0d double flushes at the integer pool limit, %0d branches renamed behind eight unresolved under shares",
-             lent_wakes, double_flush_last_reg, checkpoint_full_branches);
+    $display(
+        "SHARE cover: %0d wakes with shares lent out, %0d double flushes at the integer pool limit, %0d branches renamed behind eight unresolved under shares",
+        lent_wakes, double_flush_last_reg, checkpoint_full_branches);
     require_cover("lent_wake", lent_wakes);
     require_cover("double_flush_last_reg", double_flush_last_reg);
     require_cover("checkpoint_exhaustion", checkpoint_full_branches);
@@ -761,55 +813,88 @@ module ysmt_tb_share
 
     if (peak_thread >= 0 && peak_window != 0) begin
       for (int r = 0; r < NumResources; r++) begin
-        $display("MEASURE peak %s of thread %0d: %0d with the others idle, %0d with them running (cap %0d)",
-                 resource_name(r), peak_thread, peak_alone[r], peak_shared[r],
-                 limit(peak_thread, r).cap);
+        $display(
+            "MEASURE peak %s of thread %0d: %0d with the others idle, %0d with them running (cap %0d)",
+            resource_name(r), peak_thread, peak_alone[r], peak_shared[r], limit(peak_thread, r
+            ).cap);
         if (peak_alone[r] != peak_shared[r])
-          fail($sformatf("thread %0d peak %s differs: %0d alone, %0d shared", peak_thread,
-                         resource_name(r), peak_alone[r], peak_shared[r]));
+          fail($sformatf(
+               "thread %0d peak %s differs: %0d alone, %0d shared",
+               peak_thread,
+               resource_name(
+                   r
+               ),
+               peak_alone[r],
+               peak_shared[r]
+               ));
       end
       if (first_done != 0 && first_done < peak_shared_from + peak_window)
-        fail($sformatf("peak window ends in cycle %0d, the first program ended in %0d",
-                       peak_shared_from + peak_window, first_done));
+        fail($sformatf(
+             "peak window ends in cycle %0d, the first program ended in %0d",
+             peak_shared_from + peak_window,
+             first_done
+             ));
     end
 
     if (serial_thread >= 0 && serial_window != 0) begin
-      $display("MEASURE serializing micro-ops of thread %0d alone: %0d, longest commit wait %0d, longest accept to retire %0d",
-               serial_thread, serial_samples[0], commit_wait[0], total_wait[0]);
-      $display("MEASURE serializing micro-ops of thread %0d shared: %0d, longest commit wait %0d, longest accept to retire %0d (bound %0d more than alone)",
-               serial_thread, serial_samples[1], commit_wait[1], total_wait[1], serial_extra);
+      $display(
+          "MEASURE serializing micro-ops of thread %0d alone: %0d, longest commit wait %0d, longest accept to retire %0d",
+          serial_thread, serial_samples[0], commit_wait[0], total_wait[0]);
+      $display(
+          "MEASURE serializing micro-ops of thread %0d shared: %0d, longest commit wait %0d, longest accept to retire %0d (bound %0d more than alone)",
+          serial_thread, serial_samples[1], commit_wait[1], total_wait[1], serial_extra);
       if (serial_samples[0] == 0 || serial_samples[1] == 0)
         fail("no serializing micro-op retired in a window");
       else if (commit_wait[1] > commit_wait[0] + serial_extra)
-        fail($sformatf("commit wait %0d with three streaming threads, %0d alone, bound %0d more",
-                       commit_wait[1], commit_wait[0], serial_extra));
+        fail($sformatf(
+             "commit wait %0d with three streaming threads, %0d alone, bound %0d more",
+             commit_wait[1],
+             commit_wait[0],
+             serial_extra
+             ));
       if (first_done != 0 && first_done < serial_shared_from + serial_window)
-        fail($sformatf("serial window ends in cycle %0d, the first program ended in %0d",
-                       serial_shared_from + serial_window, first_done));
+        fail($sformatf(
+             "serial window ends in cycle %0d, the first program ended in %0d",
+             serial_shared_from + serial_window,
+             first_done
+             ));
     end
 
     if (missing_thread >= 0 && missing_window != 0) begin
       real ratio;
       ratio = (missing_retired[0] > 0) ?
           100.0 * real'(missing_retired[1]) / real'(missing_retired[0]) : 0.0;
-      $display("MEASURE other threads with thread %0d parked (cycles %0d to %0d): %0d retired, %0.3f per cycle",
-               missing_thread, missing_parked_from, missing_parked_from + missing_window,
-               missing_retired[0], real'(missing_retired[0]) / real'(missing_window));
-      $display("MEASURE other threads with thread %0d missing (cycles %0d to %0d): %0d retired, %0.3f per cycle, thread %0d retired %0d with %0d misses",
-               missing_thread, missing_running_from, missing_running_from + missing_window,
-               missing_retired[1], real'(missing_retired[1]) / real'(missing_window),
-               missing_thread, missing_own[1], missing_misses);
+      $display(
+          "MEASURE other threads with thread %0d parked (cycles %0d to %0d): %0d retired, %0.3f per cycle",
+          missing_thread, missing_parked_from, missing_parked_from + missing_window,
+          missing_retired[0], real'(missing_retired[0]) / real'(missing_window));
+      $display(
+          "MEASURE other threads with thread %0d missing (cycles %0d to %0d): %0d retired, %0.3f per cycle, thread %0d retired %0d with %0d misses",
+          missing_thread, missing_running_from, missing_running_from + missing_window,
+          missing_retired[1], real'(missing_retired[1]) / real'(missing_window), missing_thread,
+          missing_own[1], missing_misses);
       $display("MEASURE fairness with a missing thread: the others keep %0.1f%% (target %0.1f%%)",
                ratio, missing_min_pct);
       if (missing_parked_cycles != missing_window)
-        fail($sformatf("thread %0d parked for %0d of the %0d cycles of the first window",
-                       missing_thread, missing_parked_cycles, missing_window));
+        fail($sformatf(
+             "thread %0d parked for %0d of the %0d cycles of the first window",
+             missing_thread,
+             missing_parked_cycles,
+             missing_window
+             ));
       if (missing_own[1] == 0 || missing_misses == 0)
-        fail($sformatf("thread %0d retired %0d with %0d misses in the second window",
-                       missing_thread, missing_own[1], missing_misses));
+        fail($sformatf(
+             "thread %0d retired %0d with %0d misses in the second window",
+             missing_thread,
+             missing_own[1],
+             missing_misses
+             ));
       if (first_done != 0 && first_done < missing_running_from + missing_window)
-        fail($sformatf("missing-thread window ends in cycle %0d, the first program ended in %0d",
-                       missing_running_from + missing_window, first_done));
+        fail($sformatf(
+             "missing-thread window ends in cycle %0d, the first program ended in %0d",
+             missing_running_from + missing_window,
+             first_done
+             ));
       else if (ratio < missing_min_pct)
         fail($sformatf("the other threads keep %0.1f%% of their throughput", ratio));
     end
