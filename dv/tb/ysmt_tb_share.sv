@@ -153,7 +153,7 @@ module ysmt_tb_share
     endcase
   endfunction
 
-  // Limits in force, static mode overrides the registers
+  // Limits in force
   function automatic share_t limit(int t, int r);
     if (static_mode) return share_static(resource_e'(r));
     return shares[t][r];
@@ -307,7 +307,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Resource of which another thread holds part of the minimum of t, -1 when none
+  // Resource whose minimum others hold, or -1
   function automatic int lent_resource(int t);
     for (int r = 0; r < NumResources; r++) begin
       int others;
@@ -349,7 +349,7 @@ module ysmt_tb_share
     return total;
   endfunction
 
-  // Occupancy never passes the cap, except what a lowered cap found in place
+  // Check the caps
   function automatic void check_caps();
     for (int r = 0; r < NumResources; r++) begin
       int unsigned total;
@@ -383,7 +383,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Miss throttle: the status bit changes the caps, and a missed load at the head must set it
+  // Follow the miss throttle
   function automatic void take_throttle();
     for (int t = 0; t < NumThreads; t++) begin
       seq_t head;
@@ -412,7 +412,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Resources that a micro-op takes, the last index is the store queue
+  // Resources of one micro-op
   function automatic void uop_needs(fe_uop_t uop, output bit needs[NumResources + 1]);
     reg_class_e dst;
     for (int r = 0; r <= NumResources; r++) needs[r] = 0;
@@ -439,7 +439,7 @@ module ysmt_tb_share
     if (dst == RegFp) needs[ResFpReg] = 1;
   endfunction
 
-  // A running thread whose next micro-op fits under its minimums must be renamed
+  // Check the minimum guarantee
   function automatic void check_minimums();
     for (int t = 0; t < NumThreads; t++) begin
       bit deserves;
@@ -502,7 +502,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Record what each thread took, for the status lag
+  // Record the groups taken
   function automatic void take_accepts();
     for (int t = 0; t < NumThreads; t++) begin
       for (int h = History - 1; h > 0; h--) taken_history[t][h] = taken_history[t][h-1];
@@ -564,7 +564,7 @@ module ysmt_tb_share
     return window != 0 && cycle >= from && cycle < from + window;
   endfunction
 
-  // Redirect log: a mispredict appends its branch, and the branch leaves it when it retires
+  // Model the redirect log
   function automatic void take_redirect_log();
     for (int t = 0; t < NumThreads; t++) begin
       seq_t kept[$];
@@ -776,7 +776,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Print the figures and the cover points, check the windows
+  // Report and check the windows
   function automatic void report();
     for (int t = 0; t < NumThreads; t++) begin
       string line;
