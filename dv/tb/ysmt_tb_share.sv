@@ -412,7 +412,7 @@ module ysmt_tb_share
     end
   endfunction
 
-  // Resources of one micro-op
+  // Resources of one micro-op, store credits last
   function automatic void uop_needs(fe_uop_t uop, output bit needs[NumResources + 1]);
     reg_class_e dst;
     for (int r = 0; r <= NumResources; r++) needs[r] = 0;
