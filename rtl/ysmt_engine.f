@@ -5,6 +5,7 @@ rtl/ysmt_free_list.sv
 rtl/ysmt_busy_table.sv
 rtl/ysmt_map_table.sv
 rtl/ysmt_checkpoint.sv
+rtl/ysmt_partition.sv
 rtl/ysmt_dispatch.sv
 rtl/ysmt_rename.sv
 rtl/ysmt_rename_dispatch.sv
@@ -17,6 +18,7 @@ rtl/ysmt_select.sv
 rtl/ysmt_issue_queue.sv
 rtl/ysmt_wakeup.sv
 rtl/ysmt_issue_stage.sv
+rtl/ysmt_replay.sv
 rtl/ysmt_schedule.sv
 rtl/ysmt_regs.sv
 rtl/ysmt_engine.sv
