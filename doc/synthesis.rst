@@ -69,7 +69,10 @@ the totals, the worst paths and the cells of every unit.
    ==================================  ==================
 
 The run took 6,347 s of synthesis on a machine shared with other jobs (load
-about 20 on eight cores), so Yosys had well under one core. The total negative
+about 20 on eight cores), so Yosys had well under one core. It was made before
+selective replay, the per-thread shares and the allocation-mask change were
+merged, so you should run ``make synth-engine`` again to get the figures of the
+current design. The total negative
 slack is -763,324 ps.
 
 The worst register-to-register path runs through four units of the commit
