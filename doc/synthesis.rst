@@ -64,6 +64,7 @@ the totals, the worst paths and the cells of every unit.
    Worst slack, input to register      -1073 ps
    Worst slack, register to output     1257 ps
    Worst slack, input to output        845 ps
+   Total negative slack                -763,324 ps
    Synthesis run time                  6,347 s
    Synthesis peak memory               2,139 MiB
    ==================================  ==================
@@ -72,8 +73,29 @@ The run took 6,347 s of synthesis on a machine shared with other jobs (load
 about 20 on eight cores), so Yosys had well under one core. It was made before
 selective replay, the per-thread shares and the allocation-mask change were
 merged, so you should run ``make synth-engine`` again to get the figures of the
-current design. The total negative
-slack is -763,324 ps.
+current design.
+
+.. table:: Ten worst register-to-register paths, ``make synth-engine``
+
+   ====  ===========  ====================  ==============================  ==========================================
+   No.   Slack (ps)   From                  To                              Units crossed, in order
+   ====  ===========  ====================  ==============================  ==========================================
+   1     -2035        ``u_rob/head_q``      ``u_rob/free_rows_q``           rob, rob_commit, recovery, rob
+   2     -1317        ``u_rob/head_q``      ``u_rob/owner_valid_q``         rob, rob_commit, recovery, rob
+   3     -1005        ``u_rob/head_q``      ``u_recovery/walk_q``           rob, rob_commit, recovery, rob, recovery
+   4     -860         ``u_rob/head_q``      ``u_rob/tail_q``                rob, rob_commit, recovery, rob
+   5     -844         ``u_rob/head_q``      ``u_rob/sq_next_q``             rob, rob_commit, recovery, rob
+   6     -532         ``u_rob/head_q``      ``u_recovery/walk_ptr_q``       rob, rob_commit, recovery
+   7     -500         ``u_rob/head_q``      ``u_recovery/log_seq_q``        rob, rob_commit, recovery
+   8     -500         ``u_rob/head_q``      ``u_recovery/log_target_q``     rob, rob_commit, recovery
+   9     -381         ``u_rob/head_q``      ``u_recovery/limit_valid_q``    rob, rob_commit, recovery
+   10    -309         ``u_rob/head_q``      ``u_recovery/walk_pending_q``   rob, rob_commit, recovery
+   ====  ===========  ====================  ==============================  ==========================================
+
+Every path is listed once per pair of start and end registers, and every unit
+named here is inside ``u_commit_recovery``. 1,487 of the 5,000 worst register
+endpoints miss the clock. All ten paths start at the head pointers of the
+reorder buffer and pass the commit choice.
 
 The worst register-to-register path runs through four units of the commit
 cluster in one cycle.
