@@ -67,6 +67,8 @@ the totals, the worst paths and the cells of every unit.
    Total negative slack                -763,324 ps
    Synthesis run time                  6,347 s
    Synthesis peak memory               2,139 MiB
+   Timing run time                     1,333 s
+   Timing peak memory                  2,731 MiB
    ==================================  ==================
 
 The run took 6,347 s of synthesis on a machine shared with other jobs (load
@@ -95,7 +97,11 @@ current design.
 Every path is listed once per pair of start and end registers, and every unit
 named here is inside ``u_commit_recovery``. 1,487 of the 5,000 worst register
 endpoints miss the clock. All ten paths start at the head pointers of the
-reorder buffer and pass the commit choice.
+reorder buffer and pass the commit choice. Among those 5,000 endpoints the only
+other pairs of start and end unit are the reorder buffer to commit (112 ps of
+slack) and the checkpoints to the two free lists (886 ps), so the paths from
+the wakeup buses, the load status, commit into rename and the allowances into
+admission all have more slack than these.
 
 The worst register-to-register path runs through four units of the commit
 cluster in one cycle.

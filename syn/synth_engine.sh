@@ -170,7 +170,7 @@ fi
 {
   echo "top: $top"
   echo "status: $verdict at $period ps"
-  echo "cells: $cells (standard cells, of which $macros register-file macros)"
+  echo "cells: $cells, of which $macros are register-file macros"
   echo "area: $area um^2"
   echo "synthesis time: ${elapsed} s"
   echo "synthesis peak memory: $((peak_kb / 1024)) MiB"
