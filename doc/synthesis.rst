@@ -99,9 +99,9 @@ named here is inside ``u_commit_recovery``. 1,487 of the 5,000 worst register
 endpoints miss the clock. All ten paths start at the head pointers of the
 reorder buffer and pass the commit choice. Among those 5,000 endpoints the only
 other pairs of start and end unit are the reorder buffer to commit (112 ps of
-slack) and the checkpoints to the two free lists (886 ps), so the paths from
-the wakeup buses, the load status, commit into rename and the allowances into
-admission all have more slack than these.
+slack) and the checkpoints to the two free lists (886 ps), so no path from the
+wakeup buses, the load status, commit into rename or the allowances into
+admission is among them.
 
 The worst register-to-register path runs through four units of the commit
 cluster in one cycle.
