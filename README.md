@@ -55,7 +55,7 @@ with one clock at 320 MHz.
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
 | `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue) and the top-level tests against the Spike commit logs | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
-| `make synth` | Synthesis and timing of single units on ASAP7 (pre-placement estimates) | no |
+| `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
 The test command is `make lint elab test`, which `.ci/run` calls after
 installing its packages. The machine must provide Verilator 5.052, Yosys with
@@ -83,6 +83,7 @@ the verification plan and the design review table.
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
+| Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -2035 ps (reorder buffer row release) | `make synth-engine` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
@@ -100,8 +101,10 @@ are listed in `dv/tests/known_failures.list` and below.
   replay throttle are not built. The `MODE`, `REPLAY_THRESHOLD` and
   `REPLAY_DECAY` registers hold their values but have no effect, and the
   replayed counters read zero.
-- Timing at 320 MHz has not been closed. `make synth` times single units before
-  placement only, and the full design has not been synthesized or laid out.
+- Timing at 320 MHz has not been closed. `make synth-engine` gives a worst
+  register-to-register slack of -2035 ps before placement, on the path from the
+  reorder-buffer head through commit and recovery to the row release
+  (doc/synthesis.rst). The design has not been laid out.
 - The coverage, formal and mutants targets do not exist yet.
 - When a thread's whole group is taken, its next micro-op is not visible, so a
   thread stays eligible only when every allowance has room. A lone thread
