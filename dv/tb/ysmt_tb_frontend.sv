@@ -24,8 +24,6 @@ module ysmt_tb_frontend
     input redirect_t [NumThreads-1:0] redirect_i
 );
 
-  localparam xlen_t MemoryBase = 64'h8000_0000;
-  localparam int unsigned RegionBytes = RegionWords * 8;
   localparam int unsigned BlockSlots = 4;
   localparam int unsigned IndexW = $clog2(BufferDepth);
 
@@ -76,36 +74,7 @@ module ysmt_tb_frontend
   logic [NumThreads-1:0] gap_q;
   logic [63:0] random_q;
 
-  function automatic logic [63:0] next_random(logic [63:0] state);
-    logic [63:0] value;
-    value = state;
-    value ^= value << 13;
-    value ^= value >> 7;
-    value ^= value << 17;
-    return value;
-  endfunction
-
-  function automatic xlen_t region_base(int unsigned thread);
-    return MemoryBase + xlen_t'(thread) * xlen_t'(RegionBytes);
-  endfunction
-
-  // Load images
-  task automatic load_images();
-    logic [63:0] image[RegionWords];
-    string stem;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      for (int unsigned word = 0; word < RegionWords; word++) begin
-        image[word] = '0;
-      end
-      active[thread] = $value$plusargs($sformatf("program%0d=%%s", thread), stem);
-      if (active[thread]) begin
-        $readmemh({stem, ".hex"}, image);
-      end
-      for (int unsigned word = 0; word < RegionWords; word++) begin
-        memory[thread*RegionWords+word] = image[word];
-      end
-    end
-  endtask
+  `include "ysmt_tb_image.svh"
 
   initial begin
     if (!$value$plusargs("mispredict_pct=%d", mispredict_pct)) mispredict_pct = 0;

@@ -34,8 +34,6 @@ module ysmt_tb_lsu
     output logic  [NumThreads-1:0] finished_o
 );
 
-  localparam xlen_t MemoryBase = 64'h8000_0000;
-  localparam int unsigned RegionBytes = RegionWords * 8;
   localparam xlen_t TohostOffset = 64'h000f_f000;
   localparam int unsigned SqIndexSpace = 1 << SqIdxW;
   localparam int unsigned LoadStages = LoadStatusDelay;
@@ -106,18 +104,7 @@ module ysmt_tb_lsu
   int cycle_q;
   logic conflicted_q[$];
 
-  function automatic logic [63:0] next_random(logic [63:0] state);
-    logic [63:0] value;
-    value = state;
-    value ^= value << 13;
-    value ^= value >> 7;
-    value ^= value << 17;
-    return value;
-  endfunction
-
-  function automatic xlen_t region_base(int unsigned thread);
-    return MemoryBase + xlen_t'(thread) * xlen_t'(RegionBytes);
-  endfunction
+  `include "ysmt_tb_image.svh"
 
   function automatic logic in_region(xlen_t address, int unsigned thread);
     return address >= region_base(thread) && address - region_base(thread) < xlen_t'(RegionBytes);
@@ -128,24 +115,6 @@ module ysmt_tb_lsu
     offset = address - region_base(thread);
     return thread * RegionWords + int'(offset[63:3]);
   endfunction
-
-  // Load images
-  task automatic load_images();
-    logic [63:0] image[RegionWords];
-    string stem;
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      for (int unsigned word = 0; word < RegionWords; word++) begin
-        image[word] = '0;
-      end
-      active[thread] = $value$plusargs($sformatf("program%0d=%%s", thread), stem);
-      if (active[thread]) begin
-        $readmemh({stem, ".hex"}, image);
-      end
-      for (int unsigned word = 0; word < RegionWords; word++) begin
-        memory[thread*RegionWords+word] = image[word];
-      end
-    end
-  endtask
 
   // Split a comma-separated list of hex addresses
   function automatic void parse_addresses(string text, ref xlen_t addresses[$]);
