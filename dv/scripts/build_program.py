@@ -11,6 +11,7 @@ import sys
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(REPO, "dv", "tests", "cases")
+VARIANTS = os.path.join(CASES, "variants.list")
 GENERATOR = os.path.join(REPO, "dv", "scripts", "gen_random.py")
 DEFAULT_OUT = os.path.join(REPO, "build", "tb", "programs")
 DEFAULT_SPIKE = os.path.join(REPO, "build", "tb", "venv", "bin", "spike")
@@ -84,7 +85,23 @@ def run(command):
         raise BuildError(f"{' '.join(command)} failed:\n{output}")
 
 
-def compile_program(source, thread, stem):
+def load_variants():
+    """Programs built from another case: name to the case and its defines."""
+    variants = {}
+    if not os.path.isfile(VARIANTS):
+        return variants
+    with open(VARIANTS) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) < 2:
+                raise BuildError(f"{VARIANTS}:{number}: expected a name, a case and defines")
+            variants[fields[0]] = (fields[1], fields[2:])
+    return variants
+
+
+def compile_program(source, thread, stem, defines=()):
     elf = stem + ".elf"
     run([
         find_tool(TOOL_PREFIX + "gcc"),
@@ -95,6 +112,7 @@ def compile_program(source, thread, stem):
         "-static",
         "-mno-relax",
         f"-I{CASES}",
+        *[f"-D{define}" for define in defines],
         "-T", os.path.join(CASES, "ysmt_test.ld"),
         f"-Wl,--defsym=REGION_BASE=0x{region_base(thread):x}",
         "-o", elf,
@@ -217,14 +235,20 @@ def run_reference(elf, thread, stem, spike):
 
 def build_one(name, thread, generator_args, out_dir, spike, source=None):
     stem = os.path.join(out_dir, f"{name}.t{thread}")
+    defines = []
     if generator_args:
         source = stem + ".S"
         run([sys.executable, GENERATOR, "--out", source] + generator_args)
     elif source is None:
-        source = os.path.join(CASES, name + ".S")
+        variants = load_variants()
+        case = name
+        if name in variants:
+            case, defines = variants[name]
+            log(f"{name} is {case} with {' '.join(defines) or 'no defines'}")
+        source = os.path.join(CASES, case + ".S")
     if not os.path.isfile(source):
         raise BuildError(f"no program {source}")
-    elf = compile_program(source, thread, stem)
+    elf = compile_program(source, thread, stem, defines)
     write_hex(elf, thread, stem)
     count = run_reference(elf, thread, stem, spike)
     return f"{name} thread {thread}: {count} instructions retired by the reference"

@@ -106,6 +106,13 @@ program_line() {
   fi
 }
 
+# Case that a program is built from, itself unless dv/tests/cases/variants.list names another
+case_of() {
+  local found
+  found=$(awk -v name="$1" '$1 == name {print $2}' dv/tests/cases/variants.list 2>/dev/null)
+  echo "${found:-$1}"
+}
+
 # Skip a program whose image and log are newer than its sources
 program_fresh() {
   local field=$1 stem=$2
@@ -117,7 +124,8 @@ program_fresh() {
   if [[ $field == random:* ]]; then
     [ dv/scripts/gen_random.py -nt "$commit" ] && return 1
   else
-    [ "dv/tests/cases/$field.S" -nt "$commit" ] && return 1
+    [ "dv/tests/cases/$(case_of "$field").S" -nt "$commit" ] && return 1
+    [ dv/tests/cases/variants.list -nt "$commit" ] && return 1
   fi
   return 0
 }

@@ -2,13 +2,18 @@
 
 #include "ysmt_test.h"
 
+// Blocks of eight per thread, set per program in variants.list
+#ifndef LOOP_COUNT
+#define LOOP_COUNT 200
+#endif
+
   TEST_BEGIN
 
   la s0, source
   la s1, sink
   li s2, 0x1234
   li s3, 0x55
-  li s4, 200
+  li s4, LOOP_COUNT
 
   // Loop of eight-micro-op blocks: four ALU, two loads, one store, one multiply
   .balign 16
