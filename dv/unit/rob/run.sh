@@ -1,17 +1,24 @@
 #!/bin/sh
 # Build and run the reorder buffer unit test on its named seeds
-set -e
-cd "$(dirname "$0")/../../.."
+cd "$(dirname "$0")/../../.." || exit 1
 BUILD=${BUILD:-build/commit/rob_unit}
 DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
 echo "rob unit: building in $BUILD"
-verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $DEFINES \
+# shellcheck disable=SC2086
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $DEFINES \
   -Irtl --top-module tb_rob -Mdir "$BUILD" -o tb_rob \
   rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_rob.sv rtl/ysmt_rob_commit.sv \
   rtl/ysmt_recovery.sv rtl/ysmt_retire.sv rtl/ysmt_commit_recovery.sv \
-  dv/unit/rob/tb_rob.sv > "$BUILD/build.log" 2>&1 || { cat "$BUILD/build.log"; exit 1; }
-status=0
+  dv/unit/rob/tb_rob.sv >"$BUILD/build.log" 2>&1; then
+  cat "$BUILD/build.log"
+  echo "rob unit: build failed"
+  exit 1
+fi
+
+# Run every test and count it once
+passed=0
+failed=0
 for run in steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67 \
   static:79 headrace:83 headrace:89; do
   test=${run%%:*}
@@ -21,12 +28,16 @@ for run in steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pres
     test=control
     mode=+static=1
   fi
-  echo "rob unit: running $test $mode seed $seed"
-  "$BUILD/tb_rob" +test=$test +seed=$seed $mode "$@" > "$BUILD/$test$mode.log" 2>&1 || true
   log="$BUILD/$test$mode.log"
-  grep -E "tb_rob: (cycle|reset)|FAIL|passed|Assertion|assertion|%Error" "$log" | head -20
-  if ! grep -q " 0 failed" "$log" || grep -q -E "assertion|%Error" "$log"; then
-    status=1
+  echo "rob unit: running $test $mode seed $seed"
+  "$BUILD/tb_rob" +test="$test" +seed="$seed" $mode "$@" >"$log" 2>&1
+  grep -E "tb_rob: (cycle|reset|[0-9]+ checks)|FAIL|Assertion|assertion|%Error" "$log" | head -20
+  if grep -q "^1 passed, 0 failed$" "$log" && ! grep -q -E "assertion|%Error" "$log"; then
+    passed=$((passed + 1))
+  else
+    echo "rob unit: $test $mode seed $seed FAILED"
+    failed=$((failed + 1))
   fi
 done
-exit $status
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -129,18 +129,17 @@ module tb_rob;
 
   // Results
   int debug_from = -1;
-  int passed;
-  int failed;
+  int checks;
+  int failed_checks;
   int cycle;
   string test_name;
   mix_t mix;
 
   task automatic check(logic ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
+    checks++;
+    if (!ok) begin
+      failed_checks++;
+      if (failed_checks <= 20) begin
         $display("[%0d] FAIL %s", cycle, what);
       end
     end
@@ -1199,8 +1198,8 @@ module tb_rob;
       force u_dut.static_mode = 1'b1;
       test_name = {test_name, " static"};
     end
-    passed = 0;
-    failed = 0;
+    checks = 0;
+    failed_checks = 0;
     cycle = 0;
     retired_total = 0;
     dispatched_total = 0;
@@ -1268,7 +1267,14 @@ module tb_rob;
              cover_restore_abort, cover_kill_completed, cover_walker_busy);
     $display("tb_rob: covered overdue head %0d, stale completion %0d, cycles with no free row %0d",
              cover_overdue, cover_stale, cover_full);
-    $display("tb_rob: %0d passed, %0d failed", passed, failed);
+    $display("tb_rob: %0d checks, %0d failed", checks, failed_checks);
+
+    // One test per run, as counted by the run script
+    if (failed_checks == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+    end
     $finish;
   end
 
