@@ -214,6 +214,7 @@ module tb_rob;
   int mispredict_total;
   int trap_total;
   int max_wait;
+  int retire_groups[NumRetireSlots+1];
   int cover_head_mispredict;
   int cover_two_flushes;
   int cover_retarget;
@@ -578,6 +579,7 @@ module tb_rob;
     for (int slot = 0; slot < NumRetireSlots; slot++) begin
       if (retire[slot].valid) retire_count = slot + 1;
     end
+    retire_groups[retire_count]++;
     for (int slot = 0; slot < retire_count; slot++) begin
       check(retire[slot].valid && retire[slot].thread == retire_thread,
             "retire slots packed and of one thread");
@@ -1208,6 +1210,7 @@ module tb_rob;
     mispredict_total = 0;
     trap_total = 0;
     max_wait = 0;
+    foreach (retire_groups[size]) retire_groups[size] = 0;
     cover_head_mispredict = 0;
     cover_two_flushes = 0;
     cover_retarget = 0;
@@ -1257,10 +1260,15 @@ module tb_rob;
     end
     check(retired_total > 0, "something retired");
 
+    // Commit must reach its full width, not only one entry per cycle
+    check(retire_groups[NumRetireSlots] > 0, "a full retire group seen");
+
     $display("tb_rob: dispatched %0d, retired %0d, flushes %0d, walk steps %0d", dispatched_total,
              retired_total, flush_total, walk_total);
     $display("tb_rob: mispredicts %0d, traps %0d, longest head wait %0d", mispredict_total,
              trap_total, max_wait);
+    $display("tb_rob: retire groups of one to four %0d %0d %0d %0d", retire_groups[1],
+             retire_groups[2], retire_groups[3], retire_groups[4]);
     $display("tb_rob: covered mispredict at head %0d, two flushes %0d, retarget %0d",
              cover_head_mispredict, cover_two_flushes, cover_retarget);
     $display("tb_rob: covered restore over walk %0d, kill of completed %0d, walker busy %0d",
