@@ -3,7 +3,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-units=(free_list rename rob issue_queue)
+units=(free_list rename rob issue_queue regs)
 passed=0
 failed=0
 mkdir -p build/unit
