@@ -549,6 +549,40 @@ Field           Width  Meaning
 ``replayed``    32     Replayed issues since reset
 ==============  =====  ====================================================
 
+The counts follow their events with fixed delays, so you can check them in
+every cycle. In the table, K is the number of reorder buffer entries that a
+flush of thread T kills in F, and D is the number of cycles in which the
+shared walker serves other threads before it starts on T (zero when no other
+thread walks back). A walk-back steps over four entries per cycle from the
+youngest, so it takes ceil(K/4) cycles.
+
+.. table:: Timing of the status counts
+
+   ================================  ==========================================================
+   Event                             Change of ``status_o[T]``
+   ================================  ==========================================================
+   Commit of n entries in C          ``rob_count`` is n lower from C+1, one cycle before the
+                                     group appears on the retire port. The previous
+                                     registers of the committed destinations leave
+                                     ``int_regs`` and ``fp_regs`` from C+2
+   Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
+   Issue port presentation in S+1    ``issued`` counts it from S+2
+   Flush with a checkpoint restore   The K killed entries leave ``rob_count`` from F+1, and
+                                     their destinations leave ``int_regs`` and ``fp_regs``
+                                     from F+2, one cycle later
+   Flush without a restore           The K killed entries stay in ``rob_count`` until the
+                                     walk-back has passed them and leave it together in
+                                     F+1+D+ceil(K/4). The destinations of each step of four
+                                     leave ``int_regs`` and ``fp_regs`` two cycles after the
+                                     step, the last ones in F+2+D+ceil(K/4)
+   ================================  ==========================================================
+
+A mispredict flush restores a checkpoint when its branch holds one. A branch
+takes a checkpoint in R2 when one is free and its thread holds fewer than
+eight. Every other flush, including every flush with ``all`` set, walks back.
+A second flush of a thread that is still walking back moves the walk-back to
+the new boundary, which adds its entries to the same walk-back.
+
 Registers
 ---------
 
