@@ -53,12 +53,14 @@ with one clock at 320 MHz.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers | yes |
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue) and the top-level tests against the Spike commit logs | yes |
+| `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue, APB registers) and the top-level tests against the Spike commit logs | yes |
+| `make mutants` | One-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree (`MUTANTS_SET=ci` for the CI rows) | the CI rows |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units on ASAP7 (pre-placement estimates) | no |
 
-The test command is `make lint elab test`, which `.ci/run` calls after
-installing its packages. The machine must provide Verilator 5.052, Yosys with
+The test command is `make lint elab test` followed by
+`make mutants MUTANTS_SET=ci`, which `.ci/run` calls after installing its
+packages. The machine must provide Verilator 5.052, Yosys with
 slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the RISC-V
 cross tools and the device-tree compiler from Debian and the ISA reference.
 
