@@ -2,7 +2,9 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint elab test test-unit test-top model clean
+.PHONY: all lint elab test test-unit test-top mutants model clean
+
+MUTANTS_SET ?= all
 
 all: lint elab test
 
@@ -19,6 +21,9 @@ test-unit:
 
 test-top:
 	bash dv/scripts/run_top.sh
+
+mutants:
+	MUTANTS_SET=$(MUTANTS_SET) bash scripts/mutants.sh
 
 model:
 	bash model/run.sh

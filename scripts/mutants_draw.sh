@@ -28,7 +28,7 @@ unit_test() {
     ysmt_rob | ysmt_rob_commit) echo "unit:rob ci" ;;
     ysmt_recovery | ysmt_retire | ysmt_commit_recovery) echo "unit:rob after:commit_recovery" ;;
     ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule) echo "unit:issue_queue ci" ;;
-    ysmt_regs) echo "top:mt_park_wake after:regs" ;;
+    ysmt_regs) echo "unit:regs ci" ;;
     ysmt_engine) echo "top:mt4_random after:engine" ;;
     *) echo "unknown unit $1" >&2 && exit 1 ;;
   esac
