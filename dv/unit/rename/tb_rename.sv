@@ -80,6 +80,7 @@ module tb_rename;
     int         cp_id;
     bit         store;
     bit         exception;
+    bit         serialize;
     int         sq_idx;
     int         ready_cycle;
   } entry_t;
@@ -126,6 +127,9 @@ module tb_rename;
   int idle_rate;
   bit alu_only;
   bit tight_queues;
+  int alu_skew_from;
+  bit hold_commit;
+  int rows_before;
   int r2_squashes;
   int renamed;
   int dispatched;
@@ -239,6 +243,11 @@ module tb_rename;
     return total;
   endfunction
 
+  // ALU port that holds the skewed load, a different one every 200 cycles
+  function automatic int skewed_port();
+    return ((cycle - alu_skew_from) / 200) % 3;
+  endfunction
+
   // Drive the registered views of the neighbours
   function automatic void drive_neighbours();
     int total;
@@ -259,6 +268,7 @@ module tb_rename;
       if ($urandom_range(3) == 0) queue_free[QueueMq] = QueueCountW'($urandom_range(6));
       for (int alu = 0; alu < 3; alu++) alu_port_load[alu] = QueueCountW'($urandom_range(8));
     end
+    if (alu_skew_from >= 0) alu_port_load[skewed_port()] = QueueCountW'(Iq0Entries);
     for (int thread = 0; thread < NumThreads; thread++) begin
       fe_valid[thread] = 1'b0;
       fe_count[thread] = '0;
@@ -304,6 +314,13 @@ module tb_rename;
     thread = dispatch.thread;
     sq_idx = sq_count[thread];
     dispatched++;
+
+    // Nothing of a thread is taken while its serializing micro-op is in flight
+    foreach (rob[thread][index]) begin
+      if (rob[thread][index].serialize) begin
+        report("micro-op taken behind a serializing micro-op", 0, rob[thread][index].seq);
+      end
+    end
     for (int slot = 0; slot < Width; slot++) begin
       disp_uop_t uop;
       entry_t entry;
@@ -353,6 +370,7 @@ module tb_rename;
       entry.cp_id = uop.cp_id;
       entry.store = uop.uop_class == UopStore && !uop.exception;
       entry.exception = uop.exception;
+      entry.serialize = (uop.serialize || uop.wfi) && !uop.exception;
       entry.sq_idx = sq_idx;
       entry.ready_cycle = cycle + 2 + $urandom_range(6);
       if (uop.branch && !uop.exception && !uop.has_cp) no_cp_branches++;
@@ -460,6 +478,7 @@ module tb_rename;
   function automatic void take_flush();
     int thread;
     int choices[$];
+    if (hold_commit) return;
     if (walk_pending.size() != 0) return;
     for (int index = 0; index < NumThreads; index++) begin
       if (blocked_until[index] < cycle && rob[index].size() != 0) choices.push_back(index);
@@ -523,6 +542,7 @@ module tb_rename;
     int thread;
     int choices[$];
     int slot;
+    if (hold_commit) return;
     for (int index = 0; index < NumThreads; index++) begin
       if (!flush[index].valid && blocked_until[index] < cycle && rob[index].size() != 0) begin
         choices.push_back(index);
@@ -596,6 +616,26 @@ module tb_rename;
     if (dut.u_rename.r2_valid_q && flush[dut.u_rename.r2_thread_q].valid) r2_squashes++;
     check_sources();
     check_dispatch();
+
+    // No group is taken with an allowance computed from zero free rows
+    if (fe_accept != '0 && rows_before == 0) begin
+      report("group taken in the cycle after zero free reorder buffer rows", 0, fe_accept);
+    end
+    rows_before = int'(rob_free_rows);
+
+    // The skewed port holds a full queue more than the other ALU ports, so it comes last
+    if (dispatch.valid && alu_skew_from >= 0 && (cycle - alu_skew_from) % 200 > 4) begin
+      for (int slot = 0; slot < Width; slot++) begin
+        if (dispatch.slot[slot].valid && dispatch.slot[slot].uop_class == UopAlu &&
+            !dispatch.slot[slot].exception && !dispatch.slot[slot].serialize &&
+            !dispatch.slot[slot].wfi) begin
+          if (dispatch.slot[slot].port == port_e'(skewed_port())) begin
+            report("first ALU micro-op bound to the most loaded ALU port", 0, slot);
+          end
+          break;
+        end
+      end
+    end
     if (dispatch.valid) begin
       int count = 0;
       for (int slot = 0; slot < Width; slot++) count += dispatch.slot[slot].valid;
@@ -729,6 +769,9 @@ module tb_rename;
     renamed = 0;
     idle_rate = 10;
     tight_queues = 1'b1;
+    alu_skew_from = -1;
+    hold_commit = 1'b0;
+    rows_before = -1;
     apply_reset();
     active = threads;
     front_end_on = 1'b1;
@@ -788,6 +831,30 @@ module tb_rename;
       repeat (3000) step();
       drain_and_check("threads");
     end
+
+    // ALU port order with one ALU port far more loaded than the others
+    begin_test("alu port order", seeds[1], '1);
+    branch_rate = 15;
+    mispredict_rate = 0;
+    quick_mispredict = 0;
+    exception_rate = 0;
+    alu_skew_from = cycle;
+    repeat (1000) step();
+    drain_and_check("alu port order");
+    alu_skew_from = -1;
+
+    // Fill the reorder buffer with micro-ops that hold no register until no row is left
+    begin_test("reorder buffer rows", seeds[2], '1);
+    branch_rate = 0;
+    exception_rate = 1000;
+    tight_queues = 1'b0;
+    hold_commit = 1'b1;
+    repeat (400) step();
+    if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
+    hold_commit = 1'b0;
+    drain_and_check("reorder buffer rows");
+    exception_rate = 0;
+
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
