@@ -215,6 +215,7 @@ module tb_rob;
   int trap_total;
   int max_wait;
   int retire_groups[NumRetireSlots+1];
+  int parked_cycles[NumThreads];
   int cover_head_mispredict;
   int cover_two_flushes;
   int cover_retarget;
@@ -570,6 +571,9 @@ module tb_rob;
     end
     release_history[0] = commit_release;
     if (rob_free_rows == '0) cover_full++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (thread_state[thread] == ThreadParked) parked_cycles[thread]++;
+    end
     read_history[0] = rf_read;
 
     // Retire port
@@ -767,6 +771,9 @@ module tb_rob;
       end
       if (thread_state[thread] != ThreadRunning) begin
         check(thread_block[thread], "parked or stopped thread blocked");
+      end
+      if (kill_wait[thread] && cycle > kill_cycle[thread] + 1) begin
+        check(thread_block[thread], "thread blocked while its kill is pending");
       end
       if (parked[thread] && thread_state[thread] == ThreadRunning) begin
         parked[thread] = 1'b0;
@@ -1211,6 +1218,7 @@ module tb_rob;
     trap_total = 0;
     max_wait = 0;
     foreach (retire_groups[size]) retire_groups[size] = 0;
+    foreach (parked_cycles[thread]) parked_cycles[thread] = 0;
     cover_head_mispredict = 0;
     cover_two_flushes = 0;
     cover_retarget = 0;
@@ -1263,12 +1271,21 @@ module tb_rob;
     // Commit must reach its full width, not only one entry per cycle
     check(retire_groups[NumRetireSlots] > 0, "a full retire group seen");
 
+    // Park requests must show up in the thread state
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (mix.park_per_mille > 0) begin
+        check(parked_cycles[thread] > 0, $sformatf("thread %0d seen parked", thread));
+      end
+    end
+
     $display("tb_rob: dispatched %0d, retired %0d, flushes %0d, walk steps %0d", dispatched_total,
              retired_total, flush_total, walk_total);
     $display("tb_rob: mispredicts %0d, traps %0d, longest head wait %0d", mispredict_total,
              trap_total, max_wait);
     $display("tb_rob: retire groups of one to four %0d %0d %0d %0d", retire_groups[1],
              retire_groups[2], retire_groups[3], retire_groups[4]);
+    $display("tb_rob: parked cycles, first and last thread %0d %0d", parked_cycles[0],
+             parked_cycles[NumThreads-1]);
     $display("tb_rob: covered mispredict at head %0d, two flushes %0d, retarget %0d",
              cover_head_mispredict, cover_two_flushes, cover_retarget);
     $display("tb_rob: covered restore over walk %0d, kill of completed %0d, walker busy %0d",
