@@ -142,7 +142,7 @@ The script builds the programs and their reference logs into
 the tests. A program or testbench newer than all of its sources is not built
 again. Each test writes ``build/top/logs/NAME.log`` and the script prints one
 line per test in list order, with its run time, and a final line
-``N passed, N failed``. Two environment variables change the defaults.
+``N passed, N failed``. Three environment variables change the defaults.
 
 =================  ========================================================
 Variable           Meaning
@@ -150,15 +150,19 @@ Variable           Meaning
 ``YSMT_BUILD``     Build folder (``build/top``)
 ``YSMT_JOBS``      Parallel build jobs and tests (``nproc``, at most 8)
 ``TEST_TIMEOUT``   Limit of one test in seconds (900)
-=================  ======================================================== It exits
-non-zero when a test fails or cannot run. A test named in
+=================  ========================================================
+
+The script exits non-zero when a test fails or cannot run. A test named in
 ``dv/tests/known_failures.list`` still runs, but its failure is reported as a
 known issue and does not fail the script.
 
 ``dv/tests/tests.list`` holds one test per line: the name, the program and the
 plusargs. The program is a case of ``dv/tests/cases`` or
 ``random:SEED[:LENGTH[:KINDS]]``, a program from the random generator with the
-given seed, body length and instruction kinds, and it runs on thread 0. A test
+given seed, body length and instruction kinds, and it runs on thread 0. A
+program named in ``dv/tests/cases/variants.list`` is built from another case
+with the defines given there. For example, ``mt_int_stream`` is
+``mt_bandwidth`` built with ``LOOP_COUNT=320``. A test
 of several threads lists one program per thread, for example
 ``t0=alu_chain,t1=random:5,t2=muldiv,t3=random:7``. Each program is built for
 the memory region of its thread and compared with its own reference log, which
@@ -329,6 +333,144 @@ loads, an eighth stores and an eighth multiplies, and every load hits. The test
 counts micro-ops renamed in cycles 1,000 to 11,000 and fails below 3.5 per
 cycle. The fairness test runs ``mt_identical`` on four threads and fails when a
 thread's retired count in cycles 1,000 to 21,000 is more than 5% from the mean.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults of the RTL,
+each with the test that must catch it. You run every row with::
+
+   make mutants
+
+and the rows of the CI set with ``make mutants MUTANTS_SET=ci``, which
+``.ci/run`` calls after ``make test``. ``scripts/mutants.sh`` copies ``rtl``,
+``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces the
+line there and runs the row's test in the copy, so the product files are never
+changed. ``MUTANTS_JOBS`` sets the mutants run at a time (2) and
+``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
+rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
+
+Drawing the table
+~~~~~~~~~~~~~~~~~
+
+``scripts/mutants_draw.sh`` drew the 30 rows once, and the table was committed
+before any mutant was run. ``scripts/mutants_candidates.pl`` lists the lines
+of ``rtl/*.sv`` that can carry a fault, leaving out the package, port lists,
+declarations, loop headers, reset branches, assertions, instances and
+``ifndef SYNTHESIS`` blocks. A line is control logic when it holds an ``if``
+or ``case`` condition or a select, or assigns a valid, enable, state, select,
+grant, ready, stall, kill, flush or pending signal. Every other line is data.
+Half of the rows are control lines and half are data lines, three of each
+kind for every operator. ``shuf`` draws them from a stream that is keyed by
+the draw's name, so the draw can be repeated exactly.
+
+=========  ================================================================
+Operator   Fault
+=========  ================================================================
+invert     An ``if`` condition or the select of ``?:`` is inverted, or one
+           ``!`` is removed
+swap       The first binary operator of the right-hand side is replaced
+           (``&&`` and ``||``, ``==`` and ``!=``, ``<`` and ``<=``, ``+``
+           and ``-``, ``&`` and ``|``)
+offbyone   The first decimal constant of the right-hand side is increased
+           by one
+drop       The last term of an ``&&``, ``||``, ``&``, ``|`` or ``+`` chain is
+           removed
+stuck      Bit 0 of a one-line right-hand side is held at zero (a zero
+           constant at one), or an ``if`` condition is held false
+=========  ================================================================
+
+A later draw needs its own name and only adds rows, on lines that the table
+does not hold yet, for example ``bash scripts/mutants_draw.sh 10 second``. A
+row leaves the table only when its mutant does not build or its line is gone.
+
+Columns and verdicts
+~~~~~~~~~~~~~~~~~~~~
+
+==========  ==================================================================
+Column      Meaning
+==========  ==================================================================
+id          Row name, ``m01`` to ``m30``
+file        RTL file
+line        Line at the draw
+kind        ``control`` or ``data``
+old, new    The line before and after the fault, without its indent
+operator    One of the five operators above
+test        ``unit:NAME`` runs ``dv/unit/NAME/run.sh``, ``top:NAME`` runs one
+            top-level test
+set         ``ci``, or ``after:UNIT`` for a row that joins the CI set in the
+            change where the unit's own tests first pass
+status      ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
+reason      Why a row is equivalent or waived, or what its test was before
+==========  ==================================================================
+
+The runner looks for the old text on its line, or, when the line has moved,
+as the only exact match in the file. A row whose text is gone is reported as
+``line gone``. The copy must pass a Verilator lint of the whole engine before
+the test runs. A test that fails, an assertion and the testbench's own cycle
+watchdog count as a kill. A build error and a wall-clock time-out are not a
+kill, and the row is reported as not run with its reason. A unit test is
+stopped at the first failure it prints, because the rest of the run cannot
+change the verdict. The runner prints one line per row and exits non-zero when
+a row survives without ``equivalent`` or ``waived`` in its status, or when a
+row could not run. At most two rows can be waived, each with its reason.
+
+Results
+~~~~~~~
+
+Every row was run with ``bash scripts/mutants.sh`` and its named test. The
+table below gives the verdicts, with the line at the draw and the unit file
+without its ``ysmt_`` prefix.
+
+.. table:: Mutant verdicts
+
+   =====  =====================  =======  ========  =================  ==========
+   Row    Line                   Kind     Operator  Test               Result
+   =====  =====================  =======  ========  =================  ==========
+   m01    regs:140               control  invert    unit:regs          killed
+   m02    regs:137               control  invert    unit:regs          killed
+   m03    regs:134               control  invert    unit:regs          killed
+   m04    recovery:189           control  swap      unit:rob           killed
+   m05    rob_commit:130         control  swap      unit:rob           killed
+   m06    dispatch:188           control  swap      unit:rename        killed
+   m07    rob:249                control  offbyone  unit:rob           killed
+   m08    dispatch:602           control  offbyone  unit:rename        waived
+   m09    recovery:235           control  offbyone  unit:rob           killed
+   m10    rob_commit:131         control  drop      unit:rob           killed
+   m11    issue_queue:233        control  drop      unit:issue_queue   killed
+   m12    rename:265             control  drop      unit:rename        killed
+   m13    dispatch:323           control  stuck     unit:rename        killed
+   m14    rename:281             control  stuck     unit:rename        killed
+   m15    recovery:508           control  stuck     unit:rob           killed
+   m16    rob_commit:272         data     invert    unit:rob           killed
+   m17    dispatch:461           data     invert    unit:rename        killed
+   m18    dispatch:535           data     invert    unit:rename        killed
+   m19    free_list:190          data     swap      unit:free_list     killed
+   m20    dispatch:119           data     swap      unit:rename        killed
+   m21    dispatch:381           data     swap      unit:rename        killed
+   m22    dispatch:239           data     offbyone  unit:rename        killed
+   m23    retire:132             data     offbyone  unit:rob           killed
+   m24    issue_queue:412        data     offbyone  unit:issue_queue   killed
+   m25    recovery:532           data     drop      unit:rob           killed
+   m26    issue_queue:261        data     drop      unit:issue_queue   killed
+   m27    recovery:185           data     drop      unit:rob           killed
+   m28    dispatch:234           data     stuck     unit:rename        killed
+   m29    dispatch:377           data     stuck     unit:rename        waived
+   m30    recovery:284           data     stuck     unit:rob           equivalent
+   =====  =====================  =======  ========  =================  ==========
+
+Eighteen rows were killed by the test named at the draw. Six rows survived
+it and are killed by checks that were added for them. The reorder buffer test
+now checks for full retire groups (m10), a parked state of every thread (m15)
+and a blocked thread while its kill is pending (m25). The rename cluster test
+now checks the ALU port order under a skewed port load (m13), that nothing is
+taken behind a serializing micro-op (m17) and that no group is taken after a
+cycle with no free reorder buffer row (m21). The APB register unit test was
+written for m01 to m03, whose top-level test writes neither register. Row m30
+writes a default that the following lines overwrite in full, and
+``bash scripts/mutants_prove.sh m30`` proves it equivalent with eqy. Rows m08
+and m29 are waived with their reasons in the table, because the rename cluster
+test has no reference of the thread choice and drives a tail room of zero.
 
 Cover points
 ------------
