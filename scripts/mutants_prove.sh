@@ -48,7 +48,7 @@ engine smtbmc bitwuzla
 EOF
 
 echo "mutants_prove: running eqy in $out"
-(cd "$out" && eqy -f "$id.eqy" >eqy.log 2>&1)
+(cd "$out" && eqy -j "${EQY_JOBS:-2}" -f "$id.eqy" >eqy.log 2>&1)
 status=$?
 proved=$(grep -c "Proved equivalence of partition" "$out/eqy.log")
 if [ $status -eq 0 ] && grep -q "DONE (PASS" "$out/eqy.log"; then
