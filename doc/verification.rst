@@ -474,7 +474,7 @@ test has no reference of the thread choice and drives a tail room of zero.
 
 The CI set holds 13 rows. ``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` killed
 all of them in 1,472 s on an eight-core machine that other jobs kept at a load
-average of about 24, so expect a shorter run on a machine of your own.
+average of about 24.
 
 Cover points
 ------------
