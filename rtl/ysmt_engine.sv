@@ -80,6 +80,15 @@ module ysmt_engine
   logic [NumThreads-1:0][31:0] retired_count;
   logic [NumThreads-1:0][31:0] issued_count;
   logic [NumThreads-1:0][31:0] replayed_count;
+  logic [NumThreads-1:0] replay_throttled;
+  logic [15:0] replay_threshold;
+  logic [15:0] replay_decay;
+  replay_apply_t replay_apply;
+
+  // Shares, mode and throttles
+  logic mode_static;
+  thread_shares_t [NumThreads-1:0] shares;
+  logic [NumThreads-1:0] miss_throttled;
 
   // Rename and dispatch
   ysmt_rename_dispatch u_rename_dispatch (
@@ -95,8 +104,14 @@ module ysmt_engine
       .rob_tail_room_i (rob_tail_room),
       .rob_alloc_i     (rob_alloc),
       .queue_free_i    (queue_free),
+      .queue_count_i   (queue_count),
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
+      .mode_static_i   (mode_static),
+      .shares_i        (shares),
+      .thread_state_i  (thread_state),
+      .miss_throttled_i(miss_throttled),
+      .replay_apply_i  (replay_apply),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -120,6 +135,9 @@ module ysmt_engine
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
       .cpl_i           (cpl_i),
+      .replay_apply_i  (replay_apply),
+      .mode_static_i   (mode_static),
+      .miss_throttled_o(miss_throttled),
       .irq_i           (irq_i),
       .trap_vector_i   (trap_vector_i),
       .thread_ctrl_i   (thread_ctrl),
@@ -138,40 +156,51 @@ module ysmt_engine
 
   // Issue queues, wakeup and issue registers
   ysmt_schedule u_schedule (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .dispatch_i     (dispatch),
-      .rob_alloc_i    (rob_alloc),
-      .flush_i        (flush),
-      .div_idle_i     (div_idle_i),
-      .cpl_i          (cpl_i),
-      .load_status_i  (load_status_i),
-      .issue_o        (issue_o),
-      .wakeup_o       (wakeup),
-      .queue_free_o   (queue_free),
-      .alu_port_load_o(alu_port_load),
-      .queue_count_o  (queue_count)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dispatch_i        (dispatch),
+      .rob_alloc_i       (rob_alloc),
+      .flush_i           (flush),
+      .div_idle_i        (div_idle_i),
+      .cpl_i             (cpl_i),
+      .load_status_i     (load_status_i),
+      .replay_threshold_i(replay_threshold),
+      .replay_decay_i    (replay_decay),
+      .issue_o           (issue_o),
+      .wakeup_o          (wakeup),
+      .queue_free_o      (queue_free),
+      .alu_port_load_o   (alu_port_load),
+      .queue_count_o     (queue_count),
+      .replay_apply_o    (replay_apply),
+      .replayed_count_o  (replayed_count),
+      .replay_throttled_o(replay_throttled)
   );
 
   // Registers and counters
   ysmt_regs u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .apb_psel_i      (apb_psel_i),
-      .apb_penable_i   (apb_penable_i),
-      .apb_pwrite_i    (apb_pwrite_i),
-      .apb_paddr_i     (apb_paddr_i),
-      .apb_pwdata_i    (apb_pwdata_i),
-      .apb_prdata_o    (apb_prdata_o),
-      .apb_pready_o    (apb_pready_o),
-      .apb_pslverr_o   (apb_pslverr_o),
-      .retire_i        (retire_o),
-      .issue_i         (issue_o),
-      .thread_state_i  (thread_state),
-      .thread_ctrl_o   (thread_ctrl),
-      .retired_count_o (retired_count),
-      .issued_count_o  (issued_count),
-      .replayed_count_o(replayed_count)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_psel_i        (apb_psel_i),
+      .apb_penable_i     (apb_penable_i),
+      .apb_pwrite_i      (apb_pwrite_i),
+      .apb_paddr_i       (apb_paddr_i),
+      .apb_pwdata_i      (apb_pwdata_i),
+      .apb_prdata_o      (apb_prdata_o),
+      .apb_pready_o      (apb_pready_o),
+      .apb_pslverr_o     (apb_pslverr_o),
+      .retire_i          (retire_o),
+      .issue_i           (issue_o),
+      .thread_state_i    (thread_state),
+      .miss_throttled_i  (miss_throttled),
+      .replay_throttled_i(replay_throttled),
+      .replayed_count_i  (replayed_count),
+      .mode_static_o     (mode_static),
+      .shares_o          (shares),
+      .thread_ctrl_o     (thread_ctrl),
+      .retired_count_o   (retired_count),
+      .issued_count_o    (issued_count),
+      .replay_threshold_o(replay_threshold),
+      .replay_decay_o    (replay_decay)
   );
 
   assign flush_o = flush;
@@ -179,19 +208,19 @@ module ysmt_engine
   // Assemble status
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      status_o[thread].state     = thread_state[thread];
-      status_o[thread].rob_count = rob_count[thread];
-      status_o[thread].iq0_count = queue_count[thread][QueueIq0];
-      status_o[thread].iq1_count = queue_count[thread][QueueIq1];
-      status_o[thread].mq_count  = queue_count[thread][QueueMq];
-      status_o[thread].fq_count  = queue_count[thread][QueueFq];
-      status_o[thread].int_regs  = int_regs[thread];
-      status_o[thread].fp_regs   = fp_regs[thread];
-      status_o[thread].retired   = retired_count[thread];
-      status_o[thread].issued    = issued_count[thread];
-      status_o[thread].replayed  = replayed_count[thread];
-      status_o[thread].replay_throttled = 1'b0;
-      status_o[thread].miss_throttled = 1'b0;
+      status_o[thread].state            = thread_state[thread];
+      status_o[thread].rob_count        = rob_count[thread];
+      status_o[thread].iq0_count        = queue_count[thread][QueueIq0];
+      status_o[thread].iq1_count        = queue_count[thread][QueueIq1];
+      status_o[thread].mq_count         = queue_count[thread][QueueMq];
+      status_o[thread].fq_count         = queue_count[thread][QueueFq];
+      status_o[thread].int_regs         = int_regs[thread];
+      status_o[thread].fp_regs          = fp_regs[thread];
+      status_o[thread].retired          = retired_count[thread];
+      status_o[thread].issued           = issued_count[thread];
+      status_o[thread].replayed         = replayed_count[thread];
+      status_o[thread].replay_throttled = replay_throttled[thread];
+      status_o[thread].miss_throttled   = miss_throttled[thread];
     end
   end
 
