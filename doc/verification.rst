@@ -659,7 +659,6 @@ without its ``ysmt_`` prefix.
    m08    dispatch:602           control  offbyone  unit:rename        waived
    m09    recovery:235           control  offbyone  unit:rob           killed
    m10    rob_commit:131         control  drop      unit:rob           killed
-   m11    issue_queue:233        control  drop      unit:issue_queue   killed
    m12    rename:265             control  drop      unit:rename        killed
    m13    dispatch:323           control  stuck     unit:rename        killed
    m14    rename:281             control  stuck     unit:rename        killed
@@ -669,34 +668,34 @@ without its ``ysmt_`` prefix.
    m18    dispatch:535           data     invert    unit:rename        killed
    m19    free_list:190          data     swap      unit:free_list     killed
    m20    dispatch:119           data     swap      unit:rename        killed
-   m21    dispatch:381           data     swap      unit:rename        killed
-   m22    dispatch:239           data     offbyone  unit:rename        killed
    m23    retire:132             data     offbyone  unit:rob           killed
    m24    issue_queue:412        data     offbyone  unit:issue_queue   killed
    m25    recovery:532           data     drop      unit:rob           killed
    m26    issue_queue:261        data     drop      unit:issue_queue   killed
    m27    recovery:185           data     drop      unit:rob           killed
    m28    dispatch:234           data     stuck     unit:rename        killed
-   m29    dispatch:377           data     stuck     unit:rename        waived
    m30    recovery:284           data     stuck     unit:rob           equivalent
    =====  =====================  =======  ========  =================  ==========
 
-Eighteen rows were killed by the test named at the draw. Six rows survived
-it and are killed by checks that were added for them. The reorder buffer test
-now checks for full retire groups (m10), a parked state of every thread (m15)
-and a blocked thread while its kill is pending (m25). The rename cluster test
-now checks the ALU port order under a skewed port load (m13), that nothing is
-taken behind a serializing micro-op (m17) and that no group is taken after a
-cycle with no free reorder buffer row (m21). The APB register unit test was
-written for m01 to m03, whose top-level test writes neither register. Row m30
-writes a default that the following lines overwrite in full, and
-``bash scripts/mutants_prove.sh m30`` proves it equivalent with eqy. Rows m08
-and m29 are waived with their reasons in the table, because the rename cluster
-test has no reference of the thread choice and drives a tail room of zero.
+The draw held 30 rows. The replay and share changes later rewrote the lines
+of m11, m21, m22 and m29, so those rows left the table as the rules require,
+and 26 rows remain. Sixteen of them were killed by the test named at the
+draw. Five survived it and are killed by checks that were added for them. The
+reorder buffer test now checks for full retire groups (m10), a parked state of
+every thread (m15) and a blocked thread while its kill is pending (m25). The
+rename cluster test now checks the ALU port order under a skewed port load
+(m13) and that nothing is taken behind a serializing micro-op (m17). The APB
+register unit test was written for m01 to m03, whose top-level test writes
+neither register. Row m30 writes a default that the following lines overwrite
+in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
+eqy. Row m08 is waived with its reason in the table, because the rename
+cluster test has no reference of the thread choice. The reorder buffer rows
+test that was added for m21 stays in the rename cluster test. The verdicts
+were taken before the replay and share changes, on the lines as drawn.
 
-The CI set holds 13 rows. ``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` killed
-all of them in 1,472 s on an eight-core machine that other jobs kept at a load
-average of about 24.
+Before the replay and share changes the CI set held 13 rows, and
+``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` killed all of them in 1,472 s
+on an eight-core machine that other jobs kept at a load average of about 24.
 
 Cover points
 ------------
