@@ -33,10 +33,16 @@ module tb_regs;
   retire_t [NumRetireSlots-1:0] retire;
   issue_t [NumIssuePorts-1:0] issue;
   thread_state_e [NumThreads-1:0] thread_state;
+  logic [NumThreads-1:0] miss_throttled;
+  logic [NumThreads-1:0] replay_throttled;
+  logic [NumThreads-1:0][31:0] replayed_count;
+  logic mode_static;
+  thread_shares_t [NumThreads-1:0] shares;
   thread_ctrl_t [NumThreads-1:0] thread_ctrl;
   logic [NumThreads-1:0][31:0] retired_count;
   logic [NumThreads-1:0][31:0] issued_count;
-  logic [NumThreads-1:0][31:0] replayed_count;
+  logic [15:0] replay_threshold;
+  logic [15:0] replay_decay;
 
   ysmt_regs dut (
       .clk_i           (clk),
@@ -49,13 +55,19 @@ module tb_regs;
       .apb_prdata_o    (apb_prdata),
       .apb_pready_o    (apb_pready),
       .apb_pslverr_o   (apb_pslverr),
-      .retire_i        (retire),
-      .issue_i         (issue),
-      .thread_state_i  (thread_state),
-      .thread_ctrl_o   (thread_ctrl),
-      .retired_count_o (retired_count),
-      .issued_count_o  (issued_count),
-      .replayed_count_o(replayed_count)
+      .retire_i          (retire),
+      .issue_i           (issue),
+      .thread_state_i    (thread_state),
+      .miss_throttled_i  (miss_throttled),
+      .replay_throttled_i(replay_throttled),
+      .replayed_count_i  (replayed_count),
+      .mode_static_o     (mode_static),
+      .shares_o          (shares),
+      .thread_ctrl_o     (thread_ctrl),
+      .retired_count_o   (retired_count),
+      .issued_count_o    (issued_count),
+      .replay_threshold_o(replay_threshold),
+      .replay_decay_o    (replay_decay)
   );
 
   initial clk = 1'b0;
@@ -149,7 +161,7 @@ module tb_regs;
     if (rst_n) begin
       check(retired_count == model_retired, "retired counts");
       check(issued_count == model_issued, "issued counts");
-      check(replayed_count == '0, "replayed counts stay zero");
+      check(mode_static == dut.mode_static_q, "static mode output");
     end
   end
 
@@ -238,6 +250,13 @@ module tb_regs;
     read_expect(AddrMode, 32'd1, 1'b0);
     read_expect(AddrReplayThreshold, 32'h0000_1234, 1'b0);
     read_expect(AddrReplayDecay, 32'h0000_9ABC, 1'b0);
+    check(mode_static && replay_threshold == 16'h1234 && replay_decay == 16'h9ABC,
+          "mode and replay outputs follow their registers");
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      replayed_count[thread] = $urandom();
+      read_expect(thread_addr(thread, ThreadReplayed), replayed_count[thread], 1'b0);
+    end
+    replayed_count = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       read_expect(thread_addr(thread, ThreadStartLo), start_lo[thread], 1'b0);
       read_expect(thread_addr(thread, ThreadStartHi), start_hi[thread], 1'b0);
@@ -391,6 +410,9 @@ module tb_regs;
     apb_paddr = '0;
     apb_pwdata = '0;
     thread_state = '{default: ThreadRunning};
+    miss_throttled = '0;
+    replay_throttled = '0;
+    replayed_count = '0;
     void'($urandom(7));
     test_reset_values();
     test_read_back();
