@@ -134,18 +134,17 @@ module tb_rob;
 
   // Results
   int debug_from = -1;
-  int passed;
-  int failed;
+  int checks;
+  int failed_checks;
   int cycle;
   string test_name;
   mix_t mix;
 
   task automatic check(logic ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
+    checks++;
+    if (!ok) begin
+      failed_checks++;
+      if (failed_checks <= 20) begin
         $display("[%0d] FAIL %s", cycle, what);
       end
     end
@@ -220,6 +219,8 @@ module tb_rob;
   int mispredict_total;
   int trap_total;
   int max_wait;
+  int retire_groups[NumRetireSlots+1];
+  int parked_cycles[NumThreads];
   int cover_head_mispredict;
   int cover_two_flushes;
   int cover_retarget;
@@ -575,6 +576,9 @@ module tb_rob;
     end
     release_history[0] = commit_release;
     if (rob_free_rows == '0) cover_full++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (thread_state[thread] == ThreadParked) parked_cycles[thread]++;
+    end
     read_history[0] = rf_read;
 
     // Retire port
@@ -584,6 +588,7 @@ module tb_rob;
     for (int slot = 0; slot < NumRetireSlots; slot++) begin
       if (retire[slot].valid) retire_count = slot + 1;
     end
+    retire_groups[retire_count]++;
     for (int slot = 0; slot < retire_count; slot++) begin
       check(retire[slot].valid && retire[slot].thread == retire_thread,
             "retire slots packed and of one thread");
@@ -771,6 +776,9 @@ module tb_rob;
       end
       if (thread_state[thread] != ThreadRunning) begin
         check(thread_block[thread], "parked or stopped thread blocked");
+      end
+      if (kill_wait[thread] && cycle > kill_cycle[thread] + 1) begin
+        check(thread_block[thread], "thread blocked while its kill is pending");
       end
       if (parked[thread] && thread_state[thread] == ThreadRunning) begin
         parked[thread] = 1'b0;
@@ -1203,8 +1211,8 @@ module tb_rob;
       static_mode = 1'b1;
       test_name = {test_name, " static"};
     end
-    passed = 0;
-    failed = 0;
+    checks = 0;
+    failed_checks = 0;
     cycle = 0;
     retired_total = 0;
     dispatched_total = 0;
@@ -1213,6 +1221,8 @@ module tb_rob;
     mispredict_total = 0;
     trap_total = 0;
     max_wait = 0;
+    foreach (retire_groups[size]) retire_groups[size] = 0;
+    foreach (parked_cycles[thread]) parked_cycles[thread] = 0;
     cover_head_mispredict = 0;
     cover_two_flushes = 0;
     cover_retarget = 0;
@@ -1262,17 +1272,38 @@ module tb_rob;
     end
     check(retired_total > 0, "something retired");
 
+    // Commit must reach its full width, not only one entry per cycle
+    check(retire_groups[NumRetireSlots] > 0, "a full retire group seen");
+
+    // Park requests must show up in the thread state
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (mix.park_per_mille > 0) begin
+        check(parked_cycles[thread] > 0, $sformatf("thread %0d seen parked", thread));
+      end
+    end
+
     $display("tb_rob: dispatched %0d, retired %0d, flushes %0d, walk steps %0d", dispatched_total,
              retired_total, flush_total, walk_total);
     $display("tb_rob: mispredicts %0d, traps %0d, longest head wait %0d", mispredict_total,
              trap_total, max_wait);
+    $display("tb_rob: retire groups of one to four %0d %0d %0d %0d", retire_groups[1],
+             retire_groups[2], retire_groups[3], retire_groups[4]);
+    $display("tb_rob: parked cycles, first and last thread %0d %0d", parked_cycles[0],
+             parked_cycles[NumThreads-1]);
     $display("tb_rob: covered mispredict at head %0d, two flushes %0d, retarget %0d",
              cover_head_mispredict, cover_two_flushes, cover_retarget);
     $display("tb_rob: covered restore over walk %0d, kill of completed %0d, walker busy %0d",
              cover_restore_abort, cover_kill_completed, cover_walker_busy);
     $display("tb_rob: covered overdue head %0d, stale completion %0d, cycles with no free row %0d",
              cover_overdue, cover_stale, cover_full);
-    $display("tb_rob: %0d passed, %0d failed", passed, failed);
+    $display("tb_rob: %0d checks, %0d failed", checks, failed_checks);
+
+    // One test per run, as counted by the run script
+    if (failed_checks == 0) begin
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+    end
     $finish;
   end
 
