@@ -161,12 +161,12 @@ listed in the verification chapter and run by ``make test``.
      - A thread that could admit nothing was still chosen for rename, because
        it had the fewest micro-ops in flight, and starved the others.
      - High
-     - A thread is eligible only when its next micro-op fits its allowances.
+     - A thread is eligible only when its next micro-op fits its allowances. A
+       thread whose group an allowance cut short waits until the rest fits,
+       for at most three cycles.
      - ``mt_eligibility_fq`` measures the integer thread's rename rate while
-       another thread waits for FQ room. With shares built the thread keeps
-       32.1% of its rate alone against the test's own 50% check (known
-       issue). The FQ-bound threads still win the choice with one micro-op at
-       a time, and no share limits the integer thread
+       another thread waits for FQ room. The thread keeps 59.2% of its rate
+       alone against the test's own 50% check
    * - 17
      - A fixed one-group reserve in the allowances made small shares unusable
        and hung a thread whose cap was four.

@@ -375,8 +375,13 @@ module ysmt_tb_share
         end
         if (at_cap(t, r, held)) cap_hits[t][r]++;
         if (held > cap) above_cap[t][r]++;
+        // Lower the bound to what is held once a lowered cap has settled
+        // The ROB estimate from rob_count can be one row short of the rows held, because a
+        // thread also holds the partly used rows under its head and tail, so keep a row of slack.
         if (cycle >= settle_until[t][r]) begin
-          if (held < ceiling[t][r]) ceiling[t][r] = (held > cap) ? held : cap;
+          int floor_held;
+          floor_held = (r == ResRob) ? held + int'(RobRowUnits) : held;
+          if (floor_held < ceiling[t][r]) ceiling[t][r] = (floor_held > cap) ? floor_held : cap;
         end
       end
       if (total > peak_total[r]) peak_total[r] = total;

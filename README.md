@@ -42,10 +42,20 @@ with one clock at 320 MHz.
 - Four issue queues with age matrices and oldest-first select with a rotating
   thread tie-break per port, wakeup buses at the fixed latencies, separate late
   completion ports for divides and load refills, per-thread divider gating.
+- Speculative load wakeup for a four-cycle hit with three rotating poison bits,
+  and selective replay: a miss or bank conflict cancels only the load's
+  dependence cone, a conflicting load is selected again and a missed load
+  completes on the refill port. Per-thread replayed counters and a replay
+  throttle from the `REPLAY_THRESHOLD` and `REPLAY_DECAY` registers.
+- Per-thread minimums and caps on the reorder buffer, the four issue queues and
+  both register pools (`SHARE` registers), with the minimums of parked threads
+  lent out, a miss throttle that holds a thread whose head load missed to its
+  minimums, and a static mode with a quarter of every pool per thread and
+  round-robin choices.
 - Store-queue credits in program order, so a finite LSU store queue never
   overflows.
-- APB registers (identity, mode, replay threshold and decay, per-thread control,
-  state and counters) and the C header `sw/ysmt_regs.h`.
+- APB registers (identity, mode, replay threshold and decay, shares,
+  per-thread control, state and counters) and the C header `sw/ysmt_regs.h`.
 
 ## Build and test
 
@@ -95,35 +105,24 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- Selective replay is not built: the load status port is ignored, so a load
-  miss or bank conflict hangs the thread or retires a wrong value. The tests
-  with misses or conflicts fail and are listed in
-  `dv/tests/known_failures.list`.
-- Per-thread shares (minimums and caps), static mode, the miss throttle and the
-  replay throttle are not built. The `MODE`, `REPLAY_THRESHOLD` and
-  `REPLAY_DECAY` registers hold their values but have no effect, and the
-  replayed counters read zero.
 - Timing at 320 MHz has not been closed. `make synth-engine` gives a worst
   register-to-register slack of -2035 ps before placement, on the path from the
   reorder-buffer head through commit and recovery to the row release
-  (doc/synthesis.rst). The design has not been laid out.
-- The coverage, formal and mutants targets do not exist yet.
-- When a thread's whole group is taken, its next micro-op is not visible, so a
-  thread stays eligible only when every allowance has room. A lone thread
-  whose next micro-op does not fit renames only every other cycle.
-- In `mt_eligibility_fq` an integer thread keeps 32.1% of the rename rate it
-  has alone while another thread waits for FQ room, against the test's own
-  check of 50%. The FQ-bound threads have fewer micro-ops in flight and win the
-  choice whenever one FQ entry frees, and no share limits the integer thread.
-- In static mode a thread's peak IQ1 occupancy depends on the other threads
-  (3 alone, 5 beside three threads that fill their quarters in
-  `static_peaks_isolation`). The likely cause is that ALU micro-ops are bound
-  to IQ0 or IQ1 by the port load of all threads.
-- The two double-flush share tests never line up two flushes with the integer
-  pool within four registers of full, so their cover point fails.
-- The ALU port order counts the R1 group as presented rather than as admitted.
-- `status_o` register counts lag one cycle after a restore, and `rob_count`
-  includes killed entries until the walk-back has passed them.
+  (doc/synthesis.rst). That run was made before selective replay and shares
+  were merged and has not been repeated. The design has not been laid out.
+- The coverage and formal targets do not exist yet. The mutant table holds 26
+  rows, because four of the 30 drawn lines were rewritten by the replay and
+  share changes and left the table; a second draw has not been made. Only the
+  rows of units whose own tests passed before those changes run in CI.
+- STATIC_PEAKS_PLACEHOLDER
+- DOUBLE_FLUSH_PLACEHOLDER
+- A thread whose group an allowance cut short waits up to three cycles for the
+  rest to fit, which costs a lone thread rename cycles at a cap.
+- The share checker estimates ROB occupancy from `rob_count`, which can be one
+  row short of the rows a thread holds, so it checks the ROB cap with one row
+  of slack after a cap is lowered.
+- The replayed counters can be checked only within bounds at the ports,
+  because a dropped issue is never presented.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
