@@ -714,9 +714,20 @@ Walk-back           Threads waiting for the walker are served in round-robin ord
 ==================  ==============================================================
 
 A thread's eligibility depends only on its own allowances, so no limit and no
-priority of a thread depends on another thread's occupancy. Switching the mode
-takes effect like a share write, for later allocations only. A thread above its
-new cap drains and nothing is flushed.
+priority of a thread depends on another thread's occupancy.
+
+ALU micro-ops are bound to ports by the thread's own rotation over ALU0, ALU1
+and ALU/BR, which advances by every ALU micro-op the thread dispatches. In
+dynamic mode they go to the ALU ports with the fewest waiting micro-ops of all
+threads. The binding of a thread's micro-ops, and therefore the issue queue
+they occupy, depends in static mode only on that thread's own micro-ops.
+
+Static mode does not partition select bandwidth. Threads that share a port take
+turns at its select, so a thread's micro-ops can wait longer in its own quarter
+of a queue while other threads have ready micro-ops for the same port.
+
+Switching the mode takes effect like a share write, for later allocations only.
+A thread above its new cap drains and nothing is flushed.
 
 Miss throttle
 ~~~~~~~~~~~~~

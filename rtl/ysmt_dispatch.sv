@@ -162,6 +162,8 @@ module ysmt_dispatch
   thread_mask_t serial_allow_q;
   port_e [NumAluPorts-1:0] alu_order_q;
   port_e [NumAluPorts-1:0] alu_order_d;
+  port_e [NumThreads-1:0][NumAluPorts-1:0] own_order_q;
+  port_e [NumThreads-1:0][NumAluPorts-1:0] own_order_d;
   logic r2_valid_q;
   thread_t r2_thread_q;
   count_t r2_count_q;
@@ -185,20 +187,27 @@ module ysmt_dispatch
     end
   end
 
+  // Pick the thread's own ALU order in static mode
+  port_e [NumAluPorts-1:0] bind_order;
+
+  assign bind_order = mode_static_i ? own_order_q[r1_thread] : alu_order_q;
+
   // Bind ports, ALU micro-ops in the precomputed order
   port_e [Width-1:0] port;
   need_t [Width-1:0] need;
+  logic [Width-1:0][1:0] alu_after;
 
   always_comb begin
     int unsigned alu_index;
     alu_index = 0;
     for (int slot = 0; slot < Width; slot++) begin
-      port[slot] = uop_port(group[slot], alu_order_q[alu_index]);
+      port[slot] = uop_port(group[slot], bind_order[alu_index]);
       need[slot] = uop_need(group[slot], port[slot]);
       if (group[slot].uop_class == UopAlu && !group[slot].exception && !group[slot].serialize &&
           !group[slot].wfi) begin
         alu_index = (alu_index == NumAluPorts - 1) ? 0 : alu_index + 1;
       end
+      alu_after[slot] = 2'(alu_index);
     end
   end
 
@@ -351,6 +360,30 @@ module ysmt_dispatch
     end
   end
 
+  // Rotate the admitting thread's own order past its admitted ALU micro-ops
+  logic [1:0] own_advance;
+
+  always_comb begin
+    int unsigned source;
+    source = 0;
+    own_advance = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (accept[slot]) begin
+        own_advance = alu_after[slot];
+      end
+    end
+    own_order_d = own_order_q;
+    if (r1_valid_o) begin
+      for (int position = 0; position < NumAluPorts; position++) begin
+        source = position + 32'(own_advance);
+        if (source >= NumAluPorts) begin
+          source = source - NumAluPorts;
+        end
+        own_order_d[r1_thread][position] = own_order_q[r1_thread][source];
+      end
+    end
+  end
+
   // Serializing micro-ops need an empty thread and nothing in R1 or R2
   thread_mask_t serial_allow_d;
   room_t [NumThreads-1:0] room_d;
@@ -471,7 +504,9 @@ module ysmt_dispatch
   always_comb begin
     fe_uop_t first;
     logic known;
+    port_e first_alu;
     for (int thread = 0; thread < NumThreads; thread++) begin
+      first_alu = mode_static_i ? own_order_d[thread][0] : alu_order_d[0];
       first = fe_group_i[thread][0];
       known = 1'b1;
       if (r1_valid_o && r1_thread == ThreadW'(thread)) begin
@@ -485,7 +520,7 @@ module ysmt_dispatch
       eligible[thread] = fe_valid_i[thread] && fe_count_i[thread] != '0 &&
           !thread_block_i[thread] && !flush_i[thread].valid && !serial_d[thread] &&
           wait_d[thread] == '0 &&
-          (known ? need_fits(uop_need(first, uop_port(first, alu_order_d[0])), room_d[thread]) :
+          (known ? need_fits(uop_need(first, uop_port(first, first_alu)), room_d[thread]) :
           need_fits(group_need, room_d[thread]));
     end
   end
@@ -572,6 +607,7 @@ module ysmt_dispatch
       rotate_q <= '0;
       serial_allow_q <= '0;
       alu_order_q <= {PortAluBr, PortAlu1, PortAlu0};
+      own_order_q <= {NumThreads{{PortAluBr, PortAlu1, PortAlu0}}};
       r2_valid_q <= 1'b0;
       r2_thread_q <= '0;
       r2_count_q <= '0;
@@ -587,6 +623,7 @@ module ysmt_dispatch
       end
       serial_allow_q <= serial_allow_d;
       alu_order_q <= alu_order_d;
+      own_order_q <= own_order_d;
       r2_valid_q <= r1_valid_o;
       r2_thread_q <= r1_thread;
       r2_count_q <= accept_count;

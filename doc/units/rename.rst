@@ -130,11 +130,25 @@ thread state comes from ``thread_state_i``, so a parked or stopped thread keeps
 nothing beyond what it holds.
 
 Ports are bound in R1. The k-th ALU micro-op of a group goes to the k-th port of
-an order of ALU0, ALU1 and ALU/BR (wrapping after three), sorted by
-``alu_port_load_i`` plus the ALU micro-ops bound in the R2 group and in the
-R1 group as admitted, ties in that order. The order is registered, so admission
-of the same cycle does not wait for it. Branches, jumps and serializing micro-ops go to ALU/BR. A micro-op with a
-front-end exception is renamed without a destination and goes to ``PortNone``.
+an order of ALU0, ALU1 and ALU/BR, wrapping after three. Branches, jumps and
+serializing micro-ops go to ALU/BR. A micro-op with a front-end exception is
+renamed without a destination and goes to ``PortNone``.
+
+In dynamic mode the order is sorted by ``alu_port_load_i`` plus the ALU
+micro-ops bound in the R2 group and in the R1 group as admitted, ties in the
+order ALU0, ALU1, ALU/BR. One order is shared by every thread, so the loads of
+all threads decide where a thread's micro-ops go.
+
+In static mode every thread keeps its own order, a rotation of ALU0, ALU1,
+ALU/BR that starts at ALU0 after reset. When a group is admitted, its thread's
+rotation advances by the number of ALU micro-ops admitted, modulo three. A
+thread's ALU micro-ops therefore take the three ports in turn, and their
+binding depends only on that thread's own micro-ops.
+
+Both kinds of order are registered. R1 selects the thread's own order with the
+registered thread index, in parallel with the group read, so admission of the
+same cycle waits for neither. The rotation is kept in both modes, so a switch
+to static mode takes effect with the next group.
 
 Map tables
 ----------
