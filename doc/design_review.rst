@@ -174,7 +174,8 @@ listed in the verification chapter and run by ``make test``.
      - Allowances subtract the exact counts of the groups in R1 and R2.
      - ``last_free_registers`` for the global pools, ``share_small_caps_mt4``
        (a cap of four IQ0 entries reached) and
-       ``static_peaks_isolation`` (every quarter reached)
+       ``static_peaks_isolation`` (every quarter reached but IQ1, where thread 0
+       peaks at 4 of 6)
    * - 18
      - Free-list banks gave one register per cycle each, so a thread's rename
        rate revealed where other tenants' registers lay.

@@ -582,7 +582,8 @@ occupancy is a lower bound, the rows that ``rob_count`` entries need. It checks
 the miss throttle only in one direction, so a throttle that stays on too long
 or ignores its 16-cycle hold is not caught. The two double-flush share tests do
 not reach their cover point yet, and the walker's round-robin order in static
-mode is not measured apart. A flush in
+mode is not measured apart. No test measures how long a thread's micro-ops wait
+at a select shared with busy threads in static mode. A flush in
 the exact cycle in which a load, multiply or FP micro-op is selected cannot be
 seen at the ports, because a micro-op killed in S+1 is never presented. The
 finding 4 tests create many ready micro-ops of those classes killed by flushes

@@ -79,7 +79,7 @@ the verification plan and the design review table.
 | Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
 | Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 15 cycles, in `mt4_replay_random_s81`) | `make test` (reference model) |
 | Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,191 samples | `make test` (`replay_storm_progress`) |
-| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 98.6% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
+| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
@@ -110,10 +110,9 @@ are listed in `dv/tests/known_failures.list` and below.
   has alone while another thread waits for FQ room, against the test's own
   check of 50%. The FQ-bound threads have fewer micro-ops in flight and win the
   choice whenever one FQ entry frees, and no share limits the integer thread.
-- In static mode a thread's peak IQ1 occupancy depends on the other threads
-  (3 alone, 5 beside three threads that fill their quarters in
-  `static_peaks_isolation`). The likely cause is that ALU micro-ops are bound
-  to IQ0 or IQ1 by the port load of all threads.
+- Static mode does not partition select bandwidth. Threads that share a port
+  take turns at its select, so a thread's micro-ops can wait longer in its own
+  queue quarter while other threads are busy. No test measures this.
 - The two double-flush share tests never line up two flushes with the integer
   pool within four registers of full, so their cover point fails.
 - The ALU port order counts the R1 group as presented rather than as admitted.
