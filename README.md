@@ -91,7 +91,7 @@ the verification plan and the design review table.
 | Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
 | Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 15 cycles, in `mt4_replay_random_s81`) | `make test` (reference model) |
 | Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,191 samples | `make test` (`replay_storm_progress`) |
-| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 98.6% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
+| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
@@ -114,8 +114,13 @@ are listed in `dv/tests/known_failures.list` and below.
   rows, because four of the 30 drawn lines were rewritten by the replay and
   share changes and left the table; a second draw has not been made. Only the
   rows of units whose own tests passed before those changes run in CI.
-- STATIC_PEAKS_PLACEHOLDER
-- DOUBLE_FLUSH_PLACEHOLDER
+- Static mode does not partition select bandwidth. Threads that share a port
+  take turns at its select, so a thread's micro-ops can wait longer in its own
+  queue quarter while other threads are busy. No test measures this.
+- The corner case of two threads flushing in one cycle while a third takes the
+  last free register is reached in exactly one cycle per run of each
+  double-flush test, and only with small integer caps on the flushing threads,
+  so a change of engine timing can lose it.
 - A thread whose group an allowance cut short waits up to three cycles for the
   rest to fit, which costs a lone thread rename cycles at a cap.
 - The share checker estimates ROB occupancy from `rob_count`, which can be one
