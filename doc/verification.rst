@@ -522,10 +522,11 @@ The block counts these cover points, and a test that names one in
                                         minimums, woken while they are lent out
    ``share_double_flush_last_reg``,     Two threads that hold most of the integer pool behind divides
    ``share_double_flush_last_reg_s24``  (``int_hog``), a thread of environment calls (``trap_loop``) and a
-                                        thread of mispredicts. The last two have no integer minimum and a
-                                        cap of the whole pool, so they can take the last free register.
-                                        Two flushes in one cycle need a full flush, because only one
-                                        mispredict is resolved per cycle
+                                        thread of mispredicts. No thread has an integer minimum. The two
+                                        flushing threads are capped at four integer registers, so the
+                                        registers they free go to the ``int_hog`` threads, whose caps let
+                                        them take the last free register. Two flushes in one cycle need a
+                                        full flush, because only one mispredict is resolved per cycle
    ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
                                         of checkpoints
    ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three

@@ -113,8 +113,8 @@ are listed in `dv/tests/known_failures.list` and below.
   (3 alone, 5 beside three threads that fill their quarters in
   `static_peaks_isolation`). The likely cause is that ALU micro-ops are bound
   to IQ0 or IQ1 by the port load of all threads.
-- The two double-flush share tests never line up two flushes with the integer
-  pool within four registers of full, so their cover point fails.
+- The two double-flush share tests reach their cover point in one cycle each
+  on their fixed seeds, so a change of timing can lose it.
 - The ALU port order counts the R1 group as presented rather than as admitted.
 - `status_o` register counts lag one cycle after a restore, and `rob_count`
   includes killed entries until the walk-back has passed them.
