@@ -128,6 +128,10 @@ are listed in `dv/tests/known_failures.list` and below.
   of slack after a cap is lowered.
 - The replayed counters can be checked only within bounds at the ports,
   because a dropped issue is never presented.
+- In dynamic mode the share checker tests the minimum guarantee only as a
+  bound of 64 cycles in which a thread below its minimums is not renamed, and
+  it checks that a missed head load sets the miss throttle but not the 16-cycle
+  hold after the load completes.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
