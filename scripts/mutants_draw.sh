@@ -27,7 +27,8 @@ unit_test() {
     ysmt_dispatch | ysmt_rename_dispatch) echo "unit:rename after:dispatch" ;;
     ysmt_rob | ysmt_rob_commit) echo "unit:rob ci" ;;
     ysmt_recovery | ysmt_retire | ysmt_commit_recovery) echo "unit:rob after:commit_recovery" ;;
-    ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule) echo "unit:issue_queue ci" ;;
+    ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule | ysmt_replay) echo "unit:issue_queue ci" ;;
+    ysmt_partition) echo "unit:rename ci" ;;
     ysmt_regs) echo "unit:regs ci" ;;
     ysmt_engine) echo "top:mt4_random after:engine" ;;
     *) echo "unknown unit $1" >&2 && exit 1 ;;
@@ -60,20 +61,27 @@ awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $5) in 
   "$work/taken.tsv" "$work/candidates.tsv" >"$work/open.tsv"
 
 # Draw half of the lines from control logic and half from data, with the
-# same number of lines for every operator
-if [ $((count % 10)) -ne 0 ]; then
-  echo "mutants_draw: COUNT must be a multiple of ten"
+# same number of lines for every operator. The rows left over when COUNT is
+# not a multiple of ten go to operators drawn from the draw's own stream.
+if [ $((count % 2)) -ne 0 ]; then
+  echo "mutants_draw: COUNT must be even"
   exit 1
 fi
 per_pair=$((count / 10))
+extra=$(((count / 2) % 5))
 : >"$work/drawn.tsv"
 for kind in control data; do
+  extra_operators=" $(printf '%s\n' invert swap offbyone drop stuck |
+    shuf -n "$extra" --random-source=<(stream "$draw-$kind-operators") | tr '\n' ' ')"
   for operator in invert swap offbyone drop stuck; do
+    lines_wanted=$per_pair
+    [[ $extra_operators == *" $operator "* ]] && lines_wanted=$((per_pair + 1))
+    [ "$lines_wanted" -eq 0 ] && continue
     awk -F'\t' -v kind="$kind" -v operator="$operator" '$3 == kind && $4 == operator' "$work/open.tsv" |
       sort -t$'\t' -k1,1 -k2,2n |
       awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $2) in taken)' \
         "$work/drawn.tsv" - |
-      shuf -n "$per_pair" --random-source=<(stream "$draw-$kind-$operator") >>"$work/drawn.tsv"
+      shuf -n "$lines_wanted" --random-source=<(stream "$draw-$kind-$operator") >>"$work/drawn.tsv"
   done
 done
 if [ "$(wc -l <"$work/drawn.tsv")" -ne "$count" ]; then
