@@ -6,6 +6,7 @@ module tb_rob;
   localparam int unsigned WaitBound = CommitPassLimit + NumThreads - 1;
   localparam int unsigned CplBranch = int'(PortAluBr);
   localparam cause_t IrqCause = cause_t'(11);
+  localparam int unsigned MissHold = 16;
 
   // Expected reorder buffer entry
   typedef struct {
@@ -99,6 +100,7 @@ module tb_rob;
   xlen_t [NumRetireSlots-1:0] rf_read_data;
   logic static_mode = 1'b0;
   logic [NumThreads-1:0] miss_throttled;
+  replay_apply_t replay_apply;
 
   ysmt_commit_recovery u_dut (
       .clk_i           (clk),
@@ -110,7 +112,7 @@ module tb_rob;
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
       .cpl_i           (cpl),
-      .replay_apply_i  ('0),
+      .replay_apply_i  (replay_apply),
       .mode_static_i   (static_mode),
       .miss_throttled_o(miss_throttled),
       .irq_i           (irq),
@@ -518,6 +520,12 @@ module tb_rob;
   // Kill everything of thread at or younger than boundary
   int killed_completed;
 
+  // Miss throttle tracking
+  int miss_applied;
+  int miss_holds;
+  int miss_last[NumThreads];
+  logic throttled_before[NumThreads];
+
   task automatic kill_entries(thread_t thread, seq_t boundary, logic walked);
     while (queue[thread].size() > 0 && !older(
         queue[thread][$].seq, boundary
@@ -787,6 +795,36 @@ module tb_rob;
   endtask
 
   // Present completions for this cycle
+  // Mark an uncompleted head load as missed now and then
+  task automatic drive_miss();
+    thread_t thread;
+    replay_apply = '0;
+    if (!chance(5)) return;
+    thread = thread_t'(below(NumThreads));
+    if (queue[thread].size() == 0) return;
+    if (queue[thread][0].uop_class != UopLoad || queue[thread][0].completed) return;
+    replay_apply.valid = 1'b1;
+    replay_apply.thread = thread;
+    replay_apply.seq = queue[thread][0].seq;
+    replay_apply.rob_idx = queue[thread][0].rob_idx;
+    replay_apply.status = LoadMiss;
+    miss_applied++;
+  endtask
+
+  // The throttle is shown one cycle late and held MissHold cycles after the missed head
+  task automatic check_miss_hold();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (throttled_before[thread] && !miss_throttled[thread] && miss_last[thread] >= 0) begin
+        miss_holds++;
+        check(cycle - miss_last[thread] == MissHold + 2, $sformatf(
+              "thread %0d miss throttle ended %0d cycles after its missed head, not %0d", thread,
+              cycle - miss_last[thread], MissHold + 2));
+      end
+      throttled_before[thread] = miss_throttled[thread];
+      if (u_dut.u_rob_commit.head_miss[thread]) miss_last[thread] = cycle;
+    end
+  endtask
+
   task automatic drive_completions();
     logic used[NumCplPorts];
     cpl = '0;
@@ -1100,6 +1138,11 @@ module tb_rob;
 
   // Reset the model and the DUT inputs
   task automatic reset_model();
+    replay_apply = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      miss_last[thread] = -1;
+      throttled_before[thread] = 1'b0;
+    end
     for (int thread = 0; thread < NumThreads; thread++) begin
       queue[thread].delete();
       to_walk[thread].delete();
@@ -1188,7 +1231,9 @@ module tb_rob;
           rf_value(rf_read[slot].rclass, rf_read[slot].preg) : 64'hDEAD_BEEF;
     end
     observe();
+    check_miss_hold();
     drive_completions();
+    drive_miss();
     drive_dispatch();
     drive_control(allow);
     #1;
@@ -1233,6 +1278,8 @@ module tb_rob;
     cover_stale = 0;
     cover_full = 0;
     killed_completed = 0;
+    miss_applied = 0;
+    miss_holds = 0;
     reset_model();
     $display("tb_rob: test %s seed %0d, %0d threads, %0d cycles", test_name, seed, NumThreads,
              cycles);
@@ -1275,6 +1322,9 @@ module tb_rob;
     // Commit must reach its full width, not only one entry per cycle
     check(retire_groups[NumRetireSlots] > 0, "a full retire group seen");
 
+    // Missed head loads must throttle their thread
+    check(miss_holds > 0, "a miss throttle hold seen");
+
     // Park requests must show up in the thread state
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (mix.park_per_mille > 0) begin
@@ -1296,6 +1346,7 @@ module tb_rob;
              cover_restore_abort, cover_kill_completed, cover_walker_busy);
     $display("tb_rob: covered overdue head %0d, stale completion %0d, cycles with no free row %0d",
              cover_overdue, cover_stale, cover_full);
+    $display("tb_rob: misses applied %0d, miss throttle holds %0d", miss_applied, miss_holds);
     $display("tb_rob: %0d checks, %0d failed", checks, failed_checks);
 
     // One test per run, as counted by the run script
