@@ -122,7 +122,8 @@ listed in the verification chapter and run by ``make test``.
      - The throttle is held for 16 cycles after a missed head load completes.
      - ``fairness_missing_dynamic`` and ``fairness_missing_static``. The share
        checker also requires ``miss_throttled`` six cycles after a missed load
-       reaches the head, in every test. The 16-cycle hold is not checked
+       reaches the head, in every test. The reorder buffer unit test
+       checks the 16-cycle hold
    * - 12
      - With one select cycle of shadow, a random mix with 20% misses replays
        about 7 to 12% of issues, near the 10% target.
