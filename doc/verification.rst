@@ -575,16 +575,18 @@ rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
 Drawing the table
 ~~~~~~~~~~~~~~~~~
 
-``scripts/mutants_draw.sh`` drew the 30 rows once, and the table was committed
-before any mutant was run. ``scripts/mutants_candidates.pl`` lists the lines
-of ``rtl/*.sv`` that can carry a fault, leaving out the package, port lists,
+``scripts/mutants_draw.sh`` drew the first 30 rows once, and the table was
+committed before any mutant was run. ``scripts/mutants_candidates.pl`` lists
+the lines of ``rtl/*.sv`` that can carry a fault, leaving out the package, port lists,
 declarations, loop headers, reset branches, assertions, instances and
 ``ifndef SYNTHESIS`` blocks. A line is control logic when it holds an ``if``
 or ``case`` condition or a select, or assigns a valid, enable, state, select,
 grant, ready, stall, kill, flush or pending signal. Every other line is data.
 Half of the rows are control lines and half are data lines, three of each
-kind for every operator. ``shuf`` draws them from a stream that is keyed by
-the draw's name, so the draw can be repeated exactly.
+kind for every operator in the first draw. ``shuf`` draws them from a stream
+that is keyed by the draw's name, so the draw can be repeated exactly. The
+count of a draw must be even. When half of it is not a multiple of five, the
+rows left over go to operators that ``shuf`` picks from the same stream.
 
 =========  ================================================================
 Operator   Fault
@@ -603,8 +605,9 @@ stuck      Bit 0 of a one-line right-hand side is held at zero (a zero
 =========  ================================================================
 
 A later draw needs its own name and only adds rows, on lines that the table
-does not hold yet, for example ``bash scripts/mutants_draw.sh 10 second``. A
-row leaves the table only when its mutant does not build or its line is gone.
+does not hold yet, for example ``bash scripts/mutants_draw.sh 4 second``, which
+added m31 to m34. A row leaves the table only when its mutant does not build or
+its line is gone.
 
 Columns and verdicts
 ~~~~~~~~~~~~~~~~~~~~
@@ -612,7 +615,7 @@ Columns and verdicts
 ==========  ==================================================================
 Column      Meaning
 ==========  ==================================================================
-id          Row name, ``m01`` to ``m30``
+id          Row name, ``m01`` upwards in the order of the draws
 file        RTL file
 line        Line at the draw
 kind        ``control`` or ``data``
@@ -675,6 +678,10 @@ without its ``ysmt_`` prefix.
    m27    recovery:185           data     drop      unit:rob           killed
    m28    dispatch:234           data     stuck     unit:rename        killed
    m30    recovery:284           data     stuck     unit:rob           equivalent
+   m31    rob_commit:180         control  invert    unit:rob           killed
+   m32    select:58              control  swap      unit:issue_queue   killed
+   m33    rob_commit:309         data     offbyone  unit:rob           killed
+   m34    dispatch:592           data     stuck     unit:rename        survived
    =====  =====================  =======  ========  =================  ==========
 
 The draw held 30 rows. The replay and share changes later rewrote the lines
@@ -690,12 +697,41 @@ neither register. Row m30 writes a default that the following lines overwrite
 in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
 eqy. Row m08 is waived with its reason in the table, because the rename
 cluster test has no reference of the thread choice. The reorder buffer rows
-test that was added for m21 stays in the rename cluster test. The verdicts
-were taken before the replay and share changes, on the lines as drawn.
+test that was added for m21 stays in the rename cluster test. The verdicts of
+m01 to m30 were first taken before the replay and share changes, on the lines
+as drawn.
 
-Before the replay and share changes the CI set held 13 rows, and
-``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` killed all of them in 1,472 s
-on an eight-core machine that other jobs kept at a load average of about 24.
+The second draw added m31 to m34 on the tree with selective replay and
+shares, two control rows and two data rows, and the table was committed before
+any of them was run. The replay unit is tested by the issue queue cluster test
+and the partition unit by the rename cluster test, so their rows would take
+those tests. Rows m31 to m33 joined the CI set, because their unit tests are
+unit testbenches. Row m34 is a dispatch row and joins the CI set together with
+the other dispatch rows. Rows m31 and m32 were killed by the test of the draw.
+Row m33 shortens the miss throttle hold from 16 to 8 cycles and survived the
+test of the draw, because the reorder buffer test applied no load status. The
+test now marks uncompleted head loads as missed at random and checks that
+``miss_throttled`` falls exactly 18 cycles after the last cycle with a missed
+head, which is the 16-cycle hold plus the cycle that decides it and the output
+register. That check kills m33. Row m34 survives the rename cluster test in
+both configurations. It changes only the count of micro-ops in flight that
+orders the threads for dispatch, and like m08 it needs a reference of the
+thread choice in that test, which does not exist yet. Row m34 is neither
+killed, proved equivalent nor waived, so ``make mutants`` fails on it.
+
+With replay and shares on the tree the CI set holds 15 rows.
+``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` took 1,159 s (19 minutes 20
+seconds of wall-clock time) on an eight-core machine shared with other jobs.
+That run killed 14 rows, and m33 survived it because the run started before
+the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
+it with the new check. Before the replay and share changes the CI set held 13
+rows and took 1,472 s.
+
+Of the rows outside the CI set, m04, m09, m15, m23, m25 and m27 (reorder buffer
+test) and m06 (rename cluster test) were run again on the tree with replay and
+shares with ``bash scripts/mutants.sh``, and all of them were killed. Rows
+m08, m13, m17, m18, m20, m28 and m30 were not run again on that tree, so their
+verdicts in the table are those taken before the replay and share changes.
 
 Cover points
 ------------
