@@ -727,10 +727,11 @@ the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
 it with the new check. Before the replay and share changes the CI set held 13
 rows and took 1,472 s.
 
-Of the rows outside the CI set, m04, m09, m15, m23, m25 and m27 (reorder buffer
-test) and m06 (rename cluster test) were run again on the tree with replay and
-shares with ``bash scripts/mutants.sh``, and all of them were killed. Rows
-m08, m13, m17, m18, m20, m28 and m30 were not run again on that tree, so their
+Of the rows outside the CI set, m04, m09, m15, m23, m25, m27 and m30 (reorder
+buffer test) and m06 (rename cluster test) were run again on the tree with
+replay and shares with ``bash scripts/mutants.sh``. All of them were killed
+except m30, which survived as before. Its eqy proof was not run again on that
+tree. Rows m08, m13, m17, m18, m20 and m28 were not run again, so their
 verdicts in the table are those taken before the replay and share changes.
 
 Cover points
