@@ -118,9 +118,10 @@ are listed in `dv/tests/known_failures.list` and below.
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
 - The corner case of two threads flushing in one cycle while a third takes the
-  last free register is reached in exactly one cycle per run of each
-  double-flush test, and only with small integer caps on the flushing threads,
-  so a change of engine timing can lose it.
+  last free register is not reached on main. The two double-flush share tests
+  reached it in one cycle per run, with small integer caps on the flushing
+  threads, until a later change of rename timing lost that cycle. They fail
+  their cover point and are listed in `dv/tests/known_failures.list`.
 - A thread whose group an allowance cut short waits up to three cycles for the
   rest to fit, which costs a lone thread rename cycles at a cap.
 - The share checker estimates ROB occupancy from `rob_count`, which can be one
