@@ -105,7 +105,10 @@ cycle of a killed micro-op illegal, as the specification requires.
    Status port          Pool totals within the pool sizes in every cycle. When a thread has been
                         quiet for eight cycles, its reorder buffer count, destination registers
                         in flight, retired and issued counts equal the model's. A drained thread
-                        holds no queue entries and no registers
+                        holds no queue entries and no registers. ``rob_count``, ``int_regs``,
+                        ``fp_regs``, ``retired`` and ``issued`` of every thread are predicted
+                        and compared in every cycle, as described below (the first three fail
+                        a test only with ``+tlm_status_counts``)
    Replay               Only a load whose ``LoadConflict`` was applied is presented again, from
                         S+7, and any other second presentation fails, with its own message when
                         the micro-op lies outside the cones of the loads that missed or
@@ -157,6 +160,57 @@ instruction.
 The summary at the end of a test gives the counts per thread, the longest
 progress wait, the peak occupancy and, for a thread that still holds micro-ops,
 the state of its oldest one.
+
+Status timing
+~~~~~~~~~~~~~
+
+The model predicts ``rob_count``, the register counts, ``retired`` and
+``issued`` of every thread from the ports alone, with the delays of the status
+timing table in the interface, and compares them in every cycle of every test.
+A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch at the end of R2,
+unless a flush of the thread in R2 squashes it. A commit shows on the retire
+port one cycle after it has left ``rob_count``, so the status of cycle Y is
+compared in Y+1, when the retire port of Y+1 is known. ``retired`` must count
+every retire slot without ``trap`` from the next cycle, and ``issued`` every
+issue port presentation from the next cycle.
+
+K is taken as the entries of the thread from the flush boundary to its last
+dispatched micro-op. The ports show neither whether a mispredicted branch
+holds a checkpoint nor which thread the walker serves, so the model checks
+the killed entries as follows:
+
+* A full flush must keep its K entries in ``rob_count`` up to and including
+  F+ceil(K/4), and they must all leave in one cycle.
+* A mispredict flush is accepted as a restore when its K entries leave exactly
+  in F+1, and otherwise it is checked as a walk-back.
+* D is bounded from above by the cycles, counted from F, in which another
+  thread had killed entries still in ``rob_count`` or had flushed in the two
+  cycles before. The entries must have left by F+1+ceil(K/4) plus that bound.
+* A second flush of a thread before its killed entries have left adds its
+  entries to them, and the earliest cycle is counted from the first flush.
+
+The checkpoint of a branch and the exact value of D are therefore not checked.
+
+``int_regs`` and ``fp_regs`` count the destinations of a group from R1+2, and
+the destinations of the micro-ops on the retire port leave them in the same
+cycle (C+2). They are compared exactly in every cycle, except while the
+destinations of killed entries are being freed. From F+2 until the cycle after
+the killed entries have left ``rob_count``, the count must lie between the
+value with and without those destinations, because the walker frees them step
+by step and the model does not know its steps. From then on the comparison is
+exact again, so a restore must free them all in F+2.
+
+A difference in ``retired`` or ``issued`` fails the test. A difference in
+``rob_count``, ``int_regs`` or ``fp_regs`` fails it only when you give
+``+tlm_status_counts``, and is otherwise counted and the first five are
+printed. The reason is that the engine lowers ``rob_count`` in the commit
+cycle C, two cycles before the group appears on the retire port, where the
+specification gives C+1. This differs in about one comparison in ten and
+would fail every test until the engine or the specification is changed.
+
+The summary line ``TLM status timing`` gives the number of ``rob_count`` and
+register count comparisons, the differences, the flushes whose entries left
+in F+1, the walk-backs and the mean and largest delay beyond F+1+ceil(K/4).
 
 Running the tests
 -----------------
