@@ -191,8 +191,11 @@ the killed entries as follows:
 
 The checkpoint of a branch and the exact value of D are therefore not checked.
 
-``int_regs`` and ``fp_regs`` count the destinations of a group from R1+2, and
-the destinations of the micro-ops on the retire port leave them in the same
+The model counts the destinations of a group in ``int_regs`` and ``fp_regs``
+from R1+2, as for ``rob_count``. The specification does not give this delay,
+and the engine counts them earlier, so the register comparison still differs
+from the first group on and needs the delay from the specification. The
+destinations of the micro-ops on the retire port leave them in the same
 cycle (C+2). They are compared exactly in every cycle, except while the
 destinations of killed entries are being freed. From F+2 until the cycle after
 the killed entries have left ``rob_count``, the count must lie between the
