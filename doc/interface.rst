@@ -581,7 +581,7 @@ youngest, so it takes ceil(K/4) cycles.
    ================================  ==========================================================
    Event                             Change of ``status_o[T]``
    ================================  ==========================================================
-   Commit of n entries in C          ``rob_count`` is n lower from C+1, one cycle before the
+   Commit of n entries in C          ``rob_count`` is n lower from C, two cycles before the
                                      group appears on the retire port. The previous
                                      registers of the committed destinations leave
                                      ``int_regs`` and ``fp_regs`` from C+2
