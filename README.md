@@ -135,9 +135,9 @@ are listed in `dv/tests/known_failures.list` and below.
   hold after the load completes.
 - The reference model checks the `retired` and `issued` timing of the status
   port in every test. Its prediction of `rob_count`, `int_regs` and `fp_regs`
-  counts its differences but fails a test only with `+tlm_status_counts`,
-  because it placed the commit decrement one cycle late until the interface
-  chapter was corrected, and the restore and walk-back timing has not yet been
+  counts its differences but fails a test only with `+tlm_status_counts`. It
+  still takes the commit decrement one cycle late (C+1, where the interface
+  chapter now gives C), and the restore and walk-back timing has not been
   confirmed against the engine.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
