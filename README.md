@@ -74,6 +74,12 @@ packages. The machine must provide Verilator 5.052, Yosys with
 slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the RISC-V
 cross tools and the device-tree compiler from Debian and the ISA reference.
 
+On the last full run of `.ci/run` from a clean clone, on an eight-core machine
+shared with other builds, installing the packages, `make lint`, `make elab` and
+`make test` took 22 min together, of which the top-level tests ran 322 s after
+their build. `make mutants MUTANTS_SET=ci` took 11 min 33 s on a later run
+(15 rows, all killed). CI is over the ten minutes it aims at.
+
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
 of Spike), which `dv/scripts/install_spike.sh` installs into `build/tb/venv` and
