@@ -2,6 +2,7 @@
 # Synthesize and time the whole engine
 set -euo pipefail
 cd "$(dirname "$0")/.."
+source syn/asap7_libs.sh
 
 top=${SYNTH_TOP:-ysmt_engine}
 synth_limit=${SYNTH_ENGINE_LIMIT:-10800}
@@ -33,19 +34,7 @@ lib_src=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # Unpack the RVT slow-corner libraries
 echo "synth-engine: unpacking ASAP7 RVT SS libraries"
-libs=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
-  src=$lib_src/asap7sc7p5t_$name.lib.gz
-  [ -f "$src" ] || not_run "missing library $name"
-  gzip -dc "$src" >"$out/lib/asap7sc7p5t_$name.lib"
-  libs+=("$out/lib/asap7sc7p5t_$name.lib")
-done
-seq_lib=$lib_src/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-[ -f "$seq_lib" ] || not_run "missing library SEQ_RVT_SS"
-cp "$seq_lib" "$out/lib/"
-seq_lib=$out/lib/$(basename "$seq_lib")
-libs+=("$seq_lib")
+unpack_ss_libs "$out/lib"
 
 # Collect the register-file macros
 # The macro libraries carry a single corner, which is used for every corner.

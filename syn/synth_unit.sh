@@ -2,6 +2,7 @@
 # Synthesize and time one unit
 set -euo pipefail
 cd "$(dirname "$0")/.."
+source syn/asap7_libs.sh
 
 unit=${1:-}
 synth_limit=${SYNTH_LIMIT:-900}
@@ -59,24 +60,10 @@ for tool in yosys sta timeout; do
   command -v "$tool" >/dev/null || not_run "$tool is not installed"
 done
 [ -n "${FLOW_HOME:-}" ] || not_run "FLOW_HOME is not set"
-lib_src=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # Unpack the RVT slow-corner libraries
-# ABC reads only plain Liberty files.
 echo "synth: $unit: unpacking ASAP7 RVT SS libraries"
-libs=()
-for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120; do
-  src=$lib_src/asap7sc7p5t_$name.lib.gz
-  [ -f "$src" ] || not_run "missing library $name"
-  gzip -dc "$src" >"$out/lib/asap7sc7p5t_$name.lib"
-  libs+=("$out/lib/asap7sc7p5t_$name.lib")
-done
-seq_lib=$lib_src/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-[ -f "$seq_lib" ] || not_run "missing library SEQ_RVT_SS"
-cp "$seq_lib" "$out/lib/"
-seq_lib=$out/lib/$(basename "$seq_lib")
-libs+=("$seq_lib")
+unpack_ss_libs "$out/lib"
 
 # Build the Yosys arguments
 # The excluded cells are the platform's own don't-use list.
