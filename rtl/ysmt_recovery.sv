@@ -159,10 +159,15 @@ module ysmt_recovery
   xlen_t [NumThreads-1:0][RedirectLogDepth-1:0] log_target_d;
 
   // Take a mispredict unless a flush already taken or taken now kills the branch
+  // Everything below is built as if no head event were chosen this cycle, and event_now
+  // only gates the values right before the registers. The commit choice arrives late, so
+  // it must stay off the walker, the log trim and the limit compare.
   thread_t branch_thread;
   seq_t branch_seq;
   logic mispredict_take;
   logic mispredict_restore;
+  logic mispredict_live;
+  logic restore_live;
   logic [NumThreads-1:0] full_take;
   logic [NumThreads-1:0] event_now;
 
@@ -178,35 +183,40 @@ module ysmt_recovery
   end
 
   assign mispredict_take = cpl_branch_i.valid && cpl_branch_accept_i &&
-      cpl_branch_i.mispredict && !full_take[branch_thread] && !event_now[branch_thread] &&
-      !limit_kills(
+      cpl_branch_i.mispredict && !full_take[branch_thread] && !limit_kills(
       limit_valid_q[branch_thread], limit_seq_q[branch_thread], branch_seq
   );
   assign mispredict_restore = mispredict_take && branch_has_cp_i;
+  assign mispredict_live = mispredict_take && !event_now[branch_thread];
+  assign restore_live = mispredict_restore && !event_now[branch_thread];
 
   // Release the checkpoint of a branch resolved correctly
   always_comb begin
     cp_release_d.valid = cpl_branch_i.valid && cpl_branch_accept_i &&
         !cpl_branch_i.mispredict && branch_has_cp_i && !full_take[branch_thread] &&
-        !event_now[branch_thread] &&
-        !limit_kills(limit_valid_q[branch_thread], limit_seq_q[branch_thread], branch_seq);
+        !limit_kills(limit_valid_q[branch_thread], limit_seq_q[branch_thread], branch_seq) &&
+        !event_now[branch_thread];
     cp_release_d.cp_id = branch_cp_id_i;
   end
 
   // Start a stopped thread once no kill is pending
+  logic [NumThreads-1:0] start_ready;
   logic [NumThreads-1:0] start_go;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      start_go[thread] = start_pending_q[thread] && state_q[thread] == ThreadStopped &&
-          !kill_pending_q[thread] && !full_take[thread] &&
+      start_ready[thread] = start_pending_q[thread] && state_q[thread] == ThreadStopped &&
+          !kill_pending_q[thread] && !full_take[thread];
+      start_go[thread] = start_ready[thread] &&
           !(mispredict_take && branch_thread == thread_t'(thread));
     end
   end
 
   // Build flushes, redirects and store rewinds
+  logic [NumThreads-1:0] flush_raw;
+
   always_comb begin
-    restore_d.valid  = mispredict_restore;
+    restore_d.valid  = restore_live;
     restore_d.thread = branch_thread;
     restore_d.cp_id  = branch_cp_id_i;
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -243,12 +253,25 @@ module ysmt_recovery
         redirect_d[thread].kind = RedirectResume;
         redirect_d[thread].pc = start_pc_q[thread];
       end
+
+      // Drop the mispredict of a thread whose head event is chosen now
+      flush_raw[thread] = flush_d[thread].valid;
+      if (event_now[thread] && !full_take[thread]) begin
+        flush_d[thread] = '0;
+        sq_rewind_d[thread] = '0;
+        redirect_d[thread] = '0;
+        redirect_trace_d[thread] = 1'b0;
+      end
     end
   end
 
   // Walker: one thread at a time, four entries per step, youngest first
+  // A thread with a mispredict completing now does not step, whether or not the mispredict
+  // is then taken, so the walker does not wait for the completion checks or the commit
+  // choice. The walker releases the thread and serves it again in a later cycle.
   logic [NumThreads-1:0] walk_flush;
   logic [NumThreads-1:0] walk_abort;
+  logic [NumThreads-1:0] walk_hold;
   logic [NumThreads-1:0] walk_ready;
   logic walk_pick;
   thread_t walk_thread;
@@ -262,8 +285,10 @@ module ysmt_recovery
       walk_flush[thread] = flush_q[thread].valid &&
           !(restore_q.valid && restore_q.thread == thread_t'(thread));
       walk_abort[thread] = mispredict_restore && branch_thread == thread_t'(thread);
+      walk_hold[thread] = cpl_branch_i.valid && cpl_branch_i.mispredict &&
+          branch_thread == thread_t'(thread);
     end
-    walk_ready  = walk_pending_q & ~walk_abort;
+    walk_ready  = walk_pending_q & ~walk_hold;
 
     walk_pick   = walker_active_q;
     walk_thread = walker_thread_q;
@@ -304,6 +329,9 @@ module ysmt_recovery
   assign walk_ptr_o = walk_ptr_q[walk_thread];
 
   // Update walk requests and truncate tails
+  logic [NumThreads-1:0] walk_pending_kept;
+  logic [NumThreads-1:0] walk_pending_raw;
+
   always_comb begin
     walk_pending_d = walk_pending_q;
     walk_ptr_d = walk_ptr_q;
@@ -335,8 +363,13 @@ module ysmt_recovery
       end
 
       // A restore of an older branch replaces the walk
+      walk_pending_kept[thread] = walk_pending_d[thread];
       if (walk_abort[thread]) begin
         walk_pending_d[thread] = 1'b0;
+      end
+      walk_pending_raw[thread] = walk_pending_d[thread];
+      if (event_now[thread]) begin
+        walk_pending_d[thread] = walk_pending_kept[thread];
       end
 
       if (restore_q.valid && restore_q.thread == thread_t'(thread)) begin
@@ -355,15 +388,11 @@ module ysmt_recovery
 
       set = limit_valid_q[thread];
       oldest = limit_seq_q[thread];
-      event_pending_d[thread] = event_i && commit_thread_i == thread_t'(thread);
+      event_pending_d[thread] = event_now[thread];
 
-      for (int source = 0; source < 3; source++) begin
+      for (int source = 1; source < 3; source++) begin
         logic valid;
         case (source)
-          0: begin
-            valid = event_pending_d[thread];
-            candidate = head_i[thread];
-          end
           1: begin
             valid = mispredict_take && branch_thread == thread_t'(thread);
             candidate = branch_seq + seq_t'(1);
@@ -379,50 +408,58 @@ module ysmt_recovery
         set = set || valid;
       end
 
-      limit_seq_d[thread] = oldest;
-      limit_valid_d[thread] = event_pending_d[thread] || event_pending_q[thread] ||
-          flush_d[thread].valid || walk_pending_d[thread];
+      // A head event stops commit at the head, the oldest boundary there is
+      limit_seq_d[thread] = event_now[thread] ? head_i[thread] : oldest;
+      limit_valid_d[thread] = event_pending_q[thread] || flush_raw[thread] ||
+          walk_pending_raw[thread] || event_pending_d[thread];
     end
   end
 
   // Trim, pop and push the redirect logs
+  // The trim counts from the registered head, so it does not wait for the pop. An entry
+  // popped now belongs to a committing branch, which is older than any branch completing
+  // now, so the trim always keeps it.
+  log_count_t [NumThreads-1:0] log_kept;
+
   always_comb begin
-    log_count_t kept;
     logic trimmed;
     log_idx_t idx;
     log_idx_t tail;
+    logic pop;
 
     log_head_d = log_head_q;
     log_count_d = log_count_q;
     log_seq_d = log_seq_q;
     log_target_d = log_target_q;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (log_pop_i && commit_thread_i == thread_t'(thread)) begin
-        log_head_d[thread]  = log_head_q[thread] + log_idx_t'(1);
-        log_count_d[thread] = log_count_q[thread] - log_count_t'(1);
-      end
+      pop = log_pop_i && commit_thread_i == thread_t'(thread);
 
       // The log is in program order, so the entries a flush kills form its tail
-      kept = '0;
+      log_kept[thread] = '0;
       trimmed = 1'b0;
       for (int entry = 0; entry < RedirectLogDepth; entry++) begin
-        idx = log_head_d[thread] + log_idx_t'(entry);
-        if (!trimmed && log_count_t'(entry) < log_count_d[thread] && !limit_kills(
+        idx = log_head_q[thread] + log_idx_t'(entry);
+        if (!trimmed && log_count_t'(entry) < log_count_q[thread] && !limit_kills(
                 1'b1, branch_seq + seq_t'(1), log_seq_q[thread][idx]
             )) begin
-          kept = kept + log_count_t'(1);
+          log_kept[thread] = log_kept[thread] + log_count_t'(1);
         end else begin
           trimmed = 1'b1;
         end
       end
-      tail = log_head_d[thread] + log_idx_t'(kept);
+      tail = log_head_q[thread] + log_idx_t'(log_kept[thread]);
+
+      if (pop) begin
+        log_head_d[thread]  = log_head_q[thread] + log_idx_t'(1);
+        log_count_d[thread] = log_count_q[thread] - log_count_t'(1);
+      end
 
       if (full_take[thread]) begin
         log_count_d[thread] = '0;
-      end else if (mispredict_take && branch_thread == thread_t'(thread)) begin
+      end else if (mispredict_live && branch_thread == thread_t'(thread)) begin
         log_seq_d[thread][tail] = branch_seq;
         log_target_d[thread][tail] = cpl_branch_i.target;
-        log_count_d[thread] = kept + log_count_t'(1);
+        log_count_d[thread] = log_kept[thread] + log_count_t'(!pop);
       end
     end
   end
@@ -551,6 +588,11 @@ module ysmt_recovery
   logic rewind_paired;
   logic retarget_older;
   logic log_room;
+  logic pop_with_push;
+  logic [NumThreads-1:0] walk_stalled;
+
+  assign pop_with_push = log_pop_i && mispredict_live && branch_thread == commit_thread_i;
+  assign walk_stalled  = event_now & walk_pending_q & walk_abort;
 
   always_comb begin
     flush_redirect_paired = 1'b1;
@@ -585,7 +627,11 @@ module ysmt_recovery
   `YSMT_ASSERT(RetargetToOlder, retarget_older)
   `YSMT_ASSERT(LogNoOverflow, log_room)
   `YSMT_ASSERT(LogPushHasRoom,
-               mispredict_take |-> log_count_d[branch_thread] <= log_count_t'(RedirectLogDepth))
+               mispredict_live |-> log_count_d[branch_thread] <= log_count_t'(RedirectLogDepth))
+  `YSMT_ASSERT(LogPopNotTrimmed, pop_with_push |-> log_kept[branch_thread] != '0)
+  `YSMT_ASSERT(NoStartAtHeadEvent, (event_now & start_ready) == '0)
+  `YSMT_ASSERT(NoStepOnRestore, walk_step |-> !walk_abort[walk_thread])
+  `YSMT_ASSERT(StalledWalkKept, (walk_stalled & ~walk_pending_d) == '0)
   `YSMT_ASSERT(
       RestoreWithFlush,
       restore_q.valid |-> flush_q[restore_q.thread].valid && !flush_q[restore_q.thread].all)

@@ -110,6 +110,8 @@ module ysmt_rob
   logic release_valid_d;
   rob_row_t release_row_q;
   rob_row_t release_row_d;
+  logic [NumThreads-1:0] trunc_valid_q;
+  seq_t [NumThreads-1:0] trunc_seq_q;
 
   // Recovery fields
   reg_class_e [RobEntries-1:0] dst_class_q;
@@ -292,14 +294,22 @@ module ysmt_rob
   end
 
   // Release rows past a truncation and the row the head has left
+  // Rows past a truncation are released one cycle after it, from registered state, to keep
+  // the recovery paths off the row count. The free row is taken from owner_valid_q, so a
+  // row waiting for its release is never allocated, and a row allocated in that cycle wins
+  // over the release.
+  logic [RobRows-1:0] trunc_release;
+
   always_comb begin
     owner_valid_d = owner_valid_q;
     for (int row = 0; row < RobRows; row++) begin
       seq_t first;
       seq_t distance;
       first = {owner_row_seq_q[row], {RobBankW{1'b0}}};
-      distance = first - trunc_seq_i[owner_thread_q[row]];
-      if (trunc_valid_i[owner_thread_q[row]] && !distance[SeqW-1]) begin
+      distance = first - trunc_seq_q[owner_thread_q[row]];
+      trunc_release[row] = owner_valid_q[row] && trunc_valid_q[owner_thread_q[row]] &&
+          !distance[SeqW-1];
+      if (trunc_release[row]) begin
         owner_valid_d[row] = 1'b0;
       end
     end
@@ -327,6 +337,8 @@ module ysmt_rob
       free_rows_q <= (RobRowW + 1)'(RobRows);
       release_valid_q <= 1'b0;
       release_row_q <= '0;
+      trunc_valid_q <= '0;
+      trunc_seq_q <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -334,6 +346,8 @@ module ysmt_rob
       free_rows_q <= free_rows_d;
       release_valid_q <= release_valid_d;
       release_row_q <= release_row_d;
+      trunc_valid_q <= trunc_valid_i;
+      trunc_seq_q <= trunc_seq_i;
     end
   end
 
@@ -568,11 +582,13 @@ module ysmt_rob
   logic rings_consistent;
   logic [RobRowW+1:0] rows_in_rings;
   logic [RobRowW+1:0] rows_owned;
+  logic [RobRowW+1:0] rows_truncated;
 
   always_comb begin
     rings_consistent = 1'b1;
     rows_in_rings = '0;
     rows_owned = '0;
+    rows_truncated = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       row_seq_t first;
       row_seq_t last;
@@ -596,12 +612,16 @@ module ysmt_rob
     end
     for (int row = 0; row < RobRows; row++) begin
       rows_owned = rows_owned + (RobRowW + 2)'(owner_valid_q[row]);
+      rows_truncated = rows_truncated + (RobRowW + 2)'(trunc_release[row]);
     end
   end
 `endif
 
+  // Rows waiting for their release count as owned
   `YSMT_ASSERT(RowOwnedOnce, rings_consistent)
-  `YSMT_ASSERT(NoRowLeak, rows_owned == rows_in_rings + (RobRowW + 2)'(release_valid_q))
+  `YSMT_ASSERT(NoRowLeak,
+               rows_owned == rows_in_rings + rows_truncated + (RobRowW + 2)'(release_valid_q))
+  `YSMT_ASSERT(HeadRowNotTruncated, release_valid_q |-> !trunc_release[release_row_q])
   `YSMT_ASSERT(FreeRowsMatch, free_rows_q == (RobRowW + 1)'(RobRows) - (RobRowW + 1)'(rows_owned))
   `YSMT_ASSERT(AllocFromFreeRow, disp_alloc_row |-> free_row_found)
   `YSMT_ASSERT(DispatchNotTruncated, dispatch_i.valid |-> !trunc_valid_i[disp_thread])
