@@ -266,12 +266,11 @@ module ysmt_recovery
   end
 
   // Walker: one thread at a time, four entries per step, youngest first
-  // A thread with a mispredict completing now does not step, whether or not the mispredict
-  // is then taken, so the walker does not wait for the completion checks or the commit
-  // choice. The walker releases the thread and serves it again in a later cycle.
+  // A thread with a restore decided now does not step, even when a head event of the same
+  // cycle then drops the restore, so the walker never waits for the commit choice. The
+  // walker releases the thread and serves it again in a later cycle.
   logic [NumThreads-1:0] walk_flush;
   logic [NumThreads-1:0] walk_abort;
-  logic [NumThreads-1:0] walk_hold;
   logic [NumThreads-1:0] walk_ready;
   logic walk_pick;
   thread_t walk_thread;
@@ -285,10 +284,8 @@ module ysmt_recovery
       walk_flush[thread] = flush_q[thread].valid &&
           !(restore_q.valid && restore_q.thread == thread_t'(thread));
       walk_abort[thread] = mispredict_restore && branch_thread == thread_t'(thread);
-      walk_hold[thread] = cpl_branch_i.valid && cpl_branch_i.mispredict &&
-          branch_thread == thread_t'(thread);
     end
-    walk_ready  = walk_pending_q & ~walk_hold;
+    walk_ready  = walk_pending_q & ~walk_abort;
 
     walk_pick   = walker_active_q;
     walk_thread = walker_thread_q;
