@@ -186,6 +186,20 @@ with their reason.
    ``ysmt_ram_1r1w``       Arrays over 4,096 bits are          The checkpoint snapshots and the trace RAMs
                            register-file macros in engine      would otherwise be 53,056 flops with their read
                            synthesis                           multiplexers.
+   ``ysmt_recovery``       The commit event only gates the     The commit choice passed the walker, the
+                           flushes, restore, checkpoint        truncation and the row release of the reorder
+                           release, commit limits, walk        buffer in one cycle, the worst path of the
+                           requests and log push in front of   engine. A restore decided in the cycle holds the
+                           their registers                     walker for that cycle.
+   ``ysmt_recovery``       The redirect log trim counts from   The pop comes from the commit choice. The popped
+                           the registered log head             entry is older than any completing branch, so
+                                                               the trim always keeps it.
+   ``ysmt_rob``            Rows past a truncation are          The 64-row release and the free-row count start
+                           released one cycle after the tail   from flops. A row is free one cycle later, which
+                           moves, from the registered          only delays admission.
+                           truncation
+   ``ysmt_rob``            The head rows of every thread are   Takes the ring look-up off the start of the
+                           registers                           commit choice.
    ======================  ==================================  ==================================================
 
 .. table:: Timing exceptions

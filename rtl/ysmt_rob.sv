@@ -247,17 +247,50 @@ module ysmt_rob
         offset < count && !seq_killed(flush_i[replay_apply_i.thread], replay_apply_i.seq);
   end
 
-  // Look up the rows under the head of every thread, one per bank, from registered state
-  rob_row_t [NumThreads-1:0][RobBanks-1:0] head_row;
+  // Keep the rows under the head of every thread in registers, one per bank
+  // A commit moves each bank on by at most one row, so the row after the current one is
+  // looked up from registered state and the commit count picks it late. A ring slot
+  // written in the same cycle is passed on directly.
+  rob_row_t  [NumThreads-1:0][RobBanks-1:0] head_row_q;
+  rob_row_t  [NumThreads-1:0][RobBanks-1:0] head_row_d;
+  ring_idx_t [NumThreads-1:0][RobBanks-1:0] head_ring;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int bank = 0; bank < RobBanks; bank++) begin
-        ring_idx_t ring;
-        ring = head_q[thread][RobBankW+:RingW] +
+        bank_t slot;
+        rob_row_t stay_row;
+        rob_row_t next_row;
+        logic advance;
+
+        head_ring[thread][bank] = head_q[thread][RobBankW+:RingW] +
             ring_idx_t'(bank_t'(bank) < head_q[thread][RobBankW-1:0]);
-        head_row[thread][bank] = ring_row(thread_t'(thread), ring);
+        slot = bank_t'(bank) - head_q[thread][RobBankW-1:0];
+        stay_row = head_row_q[thread][bank];
+        next_row = ring_row(thread_t'(thread), head_ring[thread][bank] + ring_idx_t'(1));
+
+        // Pass on a row allocated now
+        if (disp_alloc_row && disp_thread == thread_t'(thread)) begin
+          if (disp_alloc_row_seq[RingW-1:0] == head_ring[thread][bank]) begin
+            stay_row = free_row;
+          end
+          if (disp_alloc_row_seq[RingW-1:0] == head_ring[thread][bank] + ring_idx_t'(1)) begin
+            next_row = free_row;
+          end
+        end
+
+        advance = commit_valid_i && commit_thread_i == thread_t'(thread) &&
+            count_t'(slot) < commit_count_i;
+        head_row_d[thread][bank] = advance ? next_row : stay_row;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_row_q <= '0;
+    end else begin
+      head_row_q <= head_row_d;
     end
   end
 
@@ -267,7 +300,7 @@ module ysmt_rob
     tail_d = tail_q;
     sq_next_d = sq_next_q;
     release_valid_d = 1'b0;
-    release_row_d = head_row[commit_thread_i][head_q[commit_thread_i][RobBankW-1:0]];
+    release_row_d = head_row_q[commit_thread_i][head_q[commit_thread_i][RobBankW-1:0]];
 
     if (commit_valid_i) begin
       head_d[commit_thread_i] = head_q[commit_thread_i] + seq_t'(commit_count_i);
@@ -453,7 +486,7 @@ module ysmt_rob
         bank_t slot;
         rob_idx_t idx;
         slot = bank_t'(bank) - head_q[thread][RobBankW-1:0];
-        idx = entry_idx(head_row[thread][bank], bank_t'(bank));
+        idx = entry_idx(head_row_q[thread][bank], bank_t'(bank));
         win_complete_o[thread][slot] = complete_q[idx];
         win_exception_o[thread][slot] = exception_q[idx];
         win_refetch_o[thread][slot] = refetch_q[idx];
@@ -480,7 +513,7 @@ module ysmt_rob
       bank_t slot;
       rob_idx_t idx;
       slot = bank_t'(bank) - head_q[commit_thread_i][RobBankW-1:0];
-      idx = entry_idx(head_row[commit_thread_i][bank], bank_t'(bank));
+      idx = entry_idx(head_row_q[commit_thread_i][bank], bank_t'(bank));
       bank_cause[bank] = cause_q[idx];
       bank_sq_idx[bank] = sq_idx_q[idx];
       commit_rob_idx_o[slot] = idx;
@@ -583,6 +616,18 @@ module ysmt_rob
   logic [RobRowW+1:0] rows_in_rings;
   logic [RobRowW+1:0] rows_owned;
   logic [RobRowW+1:0] rows_truncated;
+  logic head_rows_match;
+
+  always_comb begin
+    head_rows_match = 1'b1;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int bank = 0; bank < RobBanks; bank++) begin
+        if (head_row_q[thread][bank] != ring_row(thread_t'(thread), head_ring[thread][bank])) begin
+          head_rows_match = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     rings_consistent = 1'b1;
@@ -622,6 +667,7 @@ module ysmt_rob
   `YSMT_ASSERT(NoRowLeak,
                rows_owned == rows_in_rings + rows_truncated + (RobRowW + 2)'(release_valid_q))
   `YSMT_ASSERT(HeadRowNotTruncated, release_valid_q |-> !trunc_release[release_row_q])
+  `YSMT_ASSERT(HeadRowsMatchRing, head_rows_match)
   `YSMT_ASSERT(FreeRowsMatch, free_rows_q == (RobRowW + 1)'(RobRows) - (RobRowW + 1)'(rows_owned))
   `YSMT_ASSERT(AllocFromFreeRow, disp_alloc_row |-> free_row_found)
   `YSMT_ASSERT(DispatchNotTruncated, dispatch_i.valid |-> !trunc_valid_i[disp_thread])

@@ -38,6 +38,11 @@ lowest-numbered free one. ``rob_alloc_o`` is combinational from
 ``dispatch_i.thread`` and registered state. ``rob_count_o``,
 ``rob_free_rows_o`` and ``rob_tail_room_o`` come from registers. Note that
 ``rob_count_o`` still counts killed entries until their walk-back is done.
+The rows past a truncated tail are released one cycle after the tail is set,
+so they are counted in ``rob_free_rows_o`` one cycle later than the tail move.
+The rows under the head of every thread, one per bank, are kept in registers,
+so the head window and the commit port read the entries without a ring
+look-up.
 
 .. table:: Entry fields
 
@@ -172,7 +177,8 @@ The following rules decide between requests that meet:
 * A mispredict whose branch is killed by a flush already decided is ignored. The
   commit limit is the record of that flush.
 * A full flush and a mispredict of one thread decided in one cycle: the full
-  flush wins and the mispredict is dropped.
+  flush wins and the mispredict is dropped. This includes a head event chosen
+  in the cycle of the completion, whose flush follows three cycles later.
 * An older mispredict of a thread that is waiting for, or being served by, the
   walker retargets the walk when it has no checkpoint, and cancels it when it has
   one, because the restore covers every register the walk had still to free.
@@ -192,12 +198,18 @@ four positions below the walk pointer, youngest first in slot 0, stopping at the
 boundary. A step decided in cycle d is on ``walk_o`` in d+1, so the first step of
 an idle walker appears in F+2. Slots without a destination are not valid, and you
 can see a step with ``walk_o.valid`` set and no valid slot. When
-the last step is decided, the tail is set to the boundary and the rows behind it
-are released. ``thread_block_o`` stays high while that step is on ``walk_o``, so
-R1 of the thread can run two cycles after the last step.
+the last step is decided, the tail is set to the boundary, and the rows behind it
+are released at the end of the next cycle. ``thread_block_o`` stays high while
+that step is on ``walk_o``, so R1 of the thread can run two cycles after the last
+step.
+
+The walker does not step a thread in a cycle in which a mispredict with a
+checkpoint of that thread is decided, even when a head event of the same cycle
+then drops the mispredict. It releases the thread and serves it again from the
+same pointer, so the walk loses no entry and ends at most one cycle later.
 
 A thread with a checkpoint restore sets its tail in F and releases its rows at
-the end of F, and ``thread_block_o`` is high in F only.
+the end of F+1, and ``thread_block_o`` is high in F only.
 
 Redirect log and thread control
 -------------------------------
@@ -205,7 +217,11 @@ Redirect log and thread control
 Every thread has a redirect log of four correct targets, in program order. A
 taken mispredict removes the entries its flush kills and appends its own. A full
 flush empties the log, and commit of the branch pops it. ``thread_block_o`` is
-high while the log is full.
+high while the log is full. The entries a mispredict keeps are counted from the
+registered head of the log, before the pop of the same cycle. This is exact
+because the popped entry belongs to a committing branch, which is older than
+any branch completing in that cycle, and the ``LogPopNotTrimmed`` assertion
+checks it.
 
 ``thread_block_o[T]`` is high while T is parked or stopped, while its commit
 limit is set, in its flush cycle, while its last walk step is on ``walk_o``,
@@ -218,6 +234,26 @@ kill of it is pending, and then sends ``RedirectResume`` with the start pc in
 the next cycle. A kill and a start written together therefore stop the thread
 and start it again.
 
+Timing
+------
+
+The commit choice is the latest signal of the cluster, because it waits for the
+head window of every thread. It is kept off the long paths of recovery and of
+the row release as follows:
+
+* Recovery builds its flushes, redirects, restore, checkpoint release, commit
+  limits, walk requests and log push as if no head event were chosen. The
+  commit event of the cycle only gates them in front of their registers.
+* The walker, and the truncation it drives, do not depend on the commit choice.
+* The trim of the redirect log does not wait for the pop.
+* The reorder buffer moves the tail on a truncation in the same cycle and
+  releases the rows behind it one cycle later from registered state, so the
+  owner bits and the free-row count start from flops.
+* The head rows are registers, updated from the commit count and from a row
+  allocated in the same cycle.
+
+The synthesis chapter gives the figures of the cluster.
+
 Assertions
 ----------
 
@@ -229,7 +265,9 @@ Assertion                     Checks
 ============================  ================================================================
 ``RowOwnedOnce``              Every ring slot in use names a row owned by its thread at the
                               right position, so no row has two owners
-``NoRowLeak``                 Rows owned equal the rows the rings cover
+``NoRowLeak``                 Rows owned equal the rows the rings cover, the row the head
+                              has left and the rows waiting for release after a truncation
+``HeadRowsMatchRing``         The registered head rows equal the ring entries under the head
 ``CompletionMatchesEntry``    Every completion not killed in its cycle names a live entry
 ``CommitInOrder``             Each commit starts where the thread's last commit ended
 ``CommitWithinLimit``         No commit passes the commit limit
