@@ -191,6 +191,9 @@ with their reason.
                            release, commit limits, walk        buffer in one cycle, the worst path of the
                            requests and log push in front of   engine. A restore decided in the cycle holds the
                            their registers                     walker for that cycle.
+   ``ysmt_recovery``       The walker picks its thread from    The ALU/BR completion check passed the pick, the
+                           registered state, and a restore     ring look-up and the entry read of the walker
+                           only stops the step                 in one cycle.
    ``ysmt_recovery``       The redirect log trim counts from   The pop comes from the commit choice. The popped
                            the registered log head             entry is older than any completing branch, so
                                                                the trim always keeps it.

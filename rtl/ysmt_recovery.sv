@@ -266,9 +266,10 @@ module ysmt_recovery
   end
 
   // Walker: one thread at a time, four entries per step, youngest first
-  // A thread with a restore decided now does not step, even when a head event of the same
-  // cycle then drops the restore, so the walker never waits for the commit choice. The
-  // walker releases the thread and serves it again in a later cycle.
+  // The thread is picked from registered state, and a restore decided now only stops its
+  // step, so the read port address never waits for the completion checks. The step stays
+  // stopped even when a head event of the same cycle drops the restore, so the walker
+  // never waits for the commit choice either. The walker then serves the thread again.
   logic [NumThreads-1:0] walk_flush;
   logic [NumThreads-1:0] walk_abort;
   logic [NumThreads-1:0] walk_ready;
@@ -291,7 +292,7 @@ module ysmt_recovery
     walk_thread = walker_thread_q;
     if (!walker_active_q) begin
       for (int step = NumThreads - 1; step >= 0; step--) begin
-        if (walk_ready[thread_after(walker_rotate_q, step)]) begin
+        if (walk_pending_q[thread_after(walker_rotate_q, step)]) begin
           walk_pick   = 1'b1;
           walk_thread = thread_after(walker_rotate_q, step);
         end

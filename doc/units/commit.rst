@@ -206,7 +206,9 @@ step.
 The walker does not step a thread in a cycle in which a mispredict with a
 checkpoint of that thread is decided, even when a head event of the same cycle
 then drops the mispredict. It releases the thread and serves it again from the
-same pointer, so the walk loses no entry and ends at most one cycle later.
+same pointer, so the walk loses no entry and ends at most one cycle later. An
+idle walker picks the next waiting thread from registered state, so no thread
+steps in a cycle in which a restore cancels the walk of the thread picked.
 
 A thread with a checkpoint restore sets its tail in F and releases its rows at
 the end of F+1, and ``thread_block_o`` is high in F only.
@@ -244,7 +246,8 @@ the row release as follows:
 * Recovery builds its flushes, redirects, restore, checkpoint release, commit
   limits, walk requests and log push as if no head event were chosen. The
   commit event of the cycle only gates them in front of their registers.
-* The walker, and the truncation it drives, do not depend on the commit choice.
+* The walker, and the truncation it drives, do not depend on the commit choice,
+  and the walker's read port does not depend on the completion checks.
 * The trim of the redirect log does not wait for the pop.
 * The reorder buffer moves the tail on a truncation in the same cycle and
   releases the rows behind it one cycle later from registered state, so the
