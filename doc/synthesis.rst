@@ -123,14 +123,10 @@ cluster in one cycle.
    ======================================  ============  ==========================================
 
 The 40 worst endpoints are the free-row count and the row owner bits of the
-reorder buffer, which the truncation clears. The fix is to register the commit event
-before it truncates the thread, so that recovery starts from a flop. That
-changes the recovery timing at the interface between commit and recovery and
-is left to the owners of those units. In the reorder buffer, the head rows can
-be kept in registers updated when the head moves, which takes the ring look-up
-off the start of the path, and the free-row count can be taken
-from the registered owner bits, which moves the 64-bit count off its end.
-Neither change alone closes the path.
+reorder buffer, which the truncation clears. The commit cluster has since been
+changed to take the commit choice off this path, as listed in the timing table
+of the architecture chapter, and the commit cluster run below gives its
+figures.
 
 The report lists the cells, area and flops of every unit instance. The run
 that gave the table below was started before the allocation-mask change, so
@@ -173,6 +169,54 @@ index and kind, 37 bits) are written only at dispatch, one entry per bank, and
 read by commit and the walk-back. They could move to two 1R1W RAMs per bank,
 but the registered read would add a cycle to commit and to the walk-back.
 
+Commit cluster run
+------------------
+
+You can time the commit cluster alone with the engine flow:
+
+.. code-block:: sh
+
+   SYNTH_TOP=ysmt_commit_recovery make synth-engine
+
+The report is placed in ``build/syn/engine_ysmt_commit_recovery/report.txt``,
+and the inputs of the cluster arrive 625 ps after the clock edge, as in every
+run. The table gives the cluster before the timing changes of the architecture
+chapter and after each of them. Each row is a run of the command above on the
+design with the changes of that row and the rows above it.
+
+.. table:: Results of ``SYNTH_TOP=ysmt_commit_recovery make synth-engine``
+
+   ==============================  ===========  ===========  ==========================================
+   Design                          Register to  Input to     Worst path
+                                   register     register
+   ==============================  ===========  ===========  ==========================================
+   Before the changes              -2168 ps     -1538 ps     ``u_rob/head_q`` to ``u_rob/free_rows_q``
+                                                             through rob, rob_commit, recovery, rob,
+                                                             5258 ps
+   Commit event off the recovery   -589 ps      -1176 ps     ``cpl_i`` to ``u_rob/free_rows_q``,
+   paths, log trim without the                               4267 ps
+   pop
+   Row release of the truncation   120 ps       69 ps        ``cpl_i`` to ``u_recovery/walk_q``,
+   from registers                                            3022 ps
+   Registered head rows            435 ps       -34 ps       ``cpl_i`` to ``u_recovery/walk_q``,
+                                                             3125 ps
+   Walker thread picked from       404 ps       747 ps       ``u_rob/head_q`` to
+   registers                                                 ``u_rob_commit/commit_release_o`` through
+                                                             rob, rob_commit, rob, rob_commit, 2687 ps
+   ==============================  ===========  ===========  ==========================================
+
+The worst paths of the second to fourth rows start at an input, and the others
+are register to register. With the commit event taken off the recovery
+paths, the worst register-to-register path of the second row
+(``u_rob/head_q`` to ``u_rob/free_rows_q``, 3680 ps) no longer passes the commit
+choice, and the registered row release removes it. The path from the ALU/BR
+completion to the walker is not changed by the registered head rows, so the
+difference between the third and fourth rows on it is the spread of the
+mapping from run to run. The last row meets 3.125 ns with 404 ps to spare. Its
+worst path is the commit read of the chosen thread into the commit record, and
+the worst input path (747 ps of slack) runs from ``dispatch_i`` to the free-row
+count.
+
 Unit runs
 ---------
 
@@ -192,14 +236,16 @@ is written to ``build/syn/summary.rst``.
    ``ysmt_dispatch``     4,765    821               ``fe_group_i`` to ``r1_int_alloc_o``, 1679 ps
    ``ysmt_free_list``    71,010   860               ``release_i`` to ``thread_regs_q``, 2231 ps
    ``ysmt_rob_commit``   1,831    4                 ``head_i`` to ``log_pop_o``, 2496 ps
-   ``ysmt_recovery``     11,177   314               ``cpl_branch_i`` to ``trunc_seq_o``, 2186 ps
+   ``ysmt_recovery``     11,665   1042              ``cpl_branch_i`` to ``trunc_seq_o``, 1458 ps
    ====================  =======  ================  ==================================================
 
 The path times include the 625 ps input delay. The worst paths of all five
 units run from an input, so they depend on the budget of the neighbouring unit
 more than on the unit itself. The free-list row was measured with
 ``make synth-ysmt_free_list`` after the allocation masks were changed to two
-group vectors (76,801 cells before).
+group vectors (76,801 cells before). The recovery row was measured with
+``make synth-ysmt_recovery`` after the commit cluster changes of the
+architecture chapter (11,177 cells and 314 ps of slack before).
 
 .. table:: Wakeup and select loop of IQ0
 
