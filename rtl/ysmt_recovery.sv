@@ -406,7 +406,7 @@ module ysmt_recovery
         set = set || valid;
       end
 
-      // A head event stops commit at the head, the oldest boundary there is
+      // A head event puts the limit at the head, older than any other boundary
       limit_seq_d[thread] = event_now[thread] ? head_i[thread] : oldest;
       limit_valid_d[thread] = event_pending_q[thread] || flush_raw[thread] ||
           walk_pending_raw[thread] || event_pending_d[thread];
