@@ -571,10 +571,14 @@ Field           Width  Meaning
 
 The counts follow their events with fixed delays, so you can check them in
 every cycle. In the table, K is the number of reorder buffer entries that a
-flush of thread T kills in F, and D is the number of cycles in which the
-shared walker serves other threads before it starts on T (zero when no other
-thread walks back). A walk-back steps over four entries per cycle from the
-youngest, so it takes ceil(K/4) cycles.
+flush of thread T kills in F, and D is the number of cycles in which T's
+walk-back waits for the shared walker (zero when no other thread walks back).
+D counts the cycles in which the walker serves other threads, a cycle in
+which it picks a thread whose walk-back a restore cancels in that cycle, and a
+cycle in which a restore of T is decided. T's walk-back pauses in that cycle
+even when a head event of T chosen in the same cycle drops the restore. A
+walk-back steps over four entries per cycle from the youngest, so it takes
+ceil(K/4) cycles.
 
 .. table:: Timing of the status counts
 
