@@ -709,6 +709,27 @@ credits). It never reserves a fixed amount for a group in flight, so every unit
 up to the cap can be used. For example, a thread whose IQ0 cap is four can
 still keep four IQ0 entries filled.
 
+Minimum guarantee
+~~~~~~~~~~~~~~~~~
+
+A running thread whose next micro-op fits under its minimum of every resource
+that the micro-op needs is never refused for lack of room, because the rule
+keeps the unmet minimums of all running threads free. Such a thread is eligible
+in every cycle in which it presents a group, unless a rename rule holds it: a
+recovery in progress, a serializing micro-op in flight, a full redirect log,
+its store-queue credits, or the wait of up to three cycles after an allowance
+cut its group short. A reorder buffer row freed in the cycle before R1 may
+still count as held.
+
+An eligible thread below its minimums is renamed within four cycles. In static
+mode the rotating pointer passes at most three other threads before it. In
+dynamic mode a cycle in which a thread with no more micro-ops in flight is
+renamed is not counted, because that thread wins the choice. The micro-ops in
+flight are ``rob_count`` plus the micro-ops in R1 and R2, taken in the cycle of
+the choice. A thread with more micro-ops in flight than the others therefore
+waits until its own micro-ops drain, but a thread with more micro-ops in flight
+than it never takes its rename slot.
+
 Writing shares
 ~~~~~~~~~~~~~~
 

@@ -480,8 +480,11 @@ Shares, static mode and the miss throttle
 The block ``ysmt_tb_share`` runs in every test. It keeps its own copy of the
 share, mode and replay throttle registers, written from the APB accesses it
 observes, and reads the occupancy of every thread from ``status_o``. The ROB
-occupancy is taken as four times the rows that ``rob_count`` entries need at
-least, because a thread holds whole rows.
+occupancy is counted in rows from sequence numbers. The head is the oldest
+micro-op after the commits shown on the retire port, and the tail follows the
+groups taken and the flush boundaries. The retire port shows a commit two cycles
+late, so the rows are exact for two cycles earlier. They include the killed
+entries that ``rob_count`` still holds until the walk-back has passed them.
 
 .. table:: Checks of the share block
 
@@ -498,15 +501,19 @@ least, because a thread holds whole rows.
                          ``miss_throttled`` is set. After a cap is lowered the thread may keep
                          what it holds, and from six cycles after the write its occupancy may
                          only fall until it is under the new cap
-   Minimums              A running thread that presents a group, whose first micro-op fits
-                         under its minimums with the groups of the last five cycles counted, and
-                         that has no flush in the last eight cycles, no walk-back, no
-                         serializing micro-op in flight and room in its redirect log (four
-                         mispredicted branches not retired), is renamed within 64 cycles in
-                         static mode. In dynamic mode, where a thread with fewer micro-ops in
-                         flight wins the choice, no 64 cycles in a row may pass in which no
-                         thread is renamed while it waits. Cycles in which other threads still
-                         hold part of its minimum after a wake are counted apart and not checked
+   Minimums              A running thread qualifies in a cycle when it presents a group in that
+                         cycle and the one before, its first micro-op fits under its minimums,
+                         and it has no flush in the last two cycles, no walk-back, no
+                         serializing micro-op in flight, room in its redirect log (four
+                         mispredicted branches not retired) and no group cut short by an
+                         allowance in the last three cycles. Its ROB rows are counted from the
+                         head of two cycles earlier, and the other resources with the groups of
+                         the last five cycles added. A thread that qualifies in two cycles in a
+                         row must be renamed within four cycles, as the interface chapter gives.
+                         In dynamic mode a cycle in which the renamed thread had no more
+                         micro-ops in flight at the choice is not counted. Cycles in which other
+                         threads still hold part of its minimum after a wake are counted apart
+                         and not checked
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
@@ -517,7 +524,8 @@ The block counts these cover points, and a test that names one in
 * ``lent_wake``, a parked thread woken by a ``THREAD_CTRL`` write while the
   other threads hold part of its minimum.
 * ``double_flush_last_reg``, a cycle in which two threads flush and a third
-  takes a group with the integer pool within four registers of full.
+  takes a group with an integer destination while the integer registers in
+  flight, summed from ``status_o``, are within four of the pool.
 * ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
   thread are unresolved, with shares other than the reset values or in static
   mode.
@@ -544,7 +552,11 @@ The block counts these cover points, and a test that names one in
                                    the others hold part of its minimum (at most 4,000
                                    cycles later)
    ``+share_cover=NAME,...``       Cover points that must be reached
-   ``+share_starve_bound=N``       Bound of the minimum check (64)
+   ``+share_starve_bound=N``       Bound of the minimum check (4)
+   ``+share_trace``                Print every counted cycle of the minimum check and
+                                   every cycle in which the ROB head from the retire
+                                   port lies more than two groups behind
+                                   ``rob_count``
    ``+peak_thread=T``              Compare the peak occupancy of T over
                                    ``+peak_window`` cycles from ``+peak_alone_from`` and
                                    from ``+peak_shared_from``, which must be equal

@@ -5,7 +5,7 @@ module ysmt_tb_share
   import ysmt_pkg::*;
 #(
     parameter int unsigned StatusLag = 2,
-    parameter int unsigned RecoveryQuiet = 8
+    parameter int unsigned RecoveryQuiet = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,6 +47,9 @@ module ysmt_tb_share
   localparam int unsigned RobRowUnits = 4;
   localparam int unsigned MissThrottleHold = 16;
   localparam int unsigned MissThrottleDelay = 6;
+  localparam int unsigned RetireLag = 2;
+  localparam int unsigned CutShortWait = 3;
+  localparam int unsigned InflightSlack = 0;
 
   // Register model
   share_t             shares                   [  NumThreads] [NumResources];
@@ -62,8 +65,22 @@ module ysmt_tb_share
   int unsigned        peak_total               [NumResources];
   int unsigned        taken_history            [  NumThreads] [     History] [NumResources + 1];
 
+  // ROB rows from sequence numbers
+  seq_t               head_seen                [  NumThreads];
+  seq_t               tail_all                 [  NumThreads];
+  seq_t               tail_history             [  NumThreads] [RetireLag + 1];
+  int unsigned        rob_history              [  NumThreads] [RetireLag + 1];
+  int unsigned        rob_rows                 [  NumThreads];
+  int unsigned        inflight_prev            [  NumThreads];
+
   // Minimum guarantee
   longint             starved                  [  NumThreads];
+  longint             waited                   [  NumThreads];
+  longint             longest_wait             [  NumThreads];
+  longint             lost_to_fewer            [  NumThreads];
+  longint             cut_short_at             [  NumThreads];
+  bit                 group_needs              [  NumThreads] [NumResources + 1];
+  bit                 deserved_prev            [  NumThreads];
   longint             longest_starve           [  NumThreads];
   longint             lent_cycles              [  NumThreads];
   bit                 throttled                [  NumThreads];
@@ -78,6 +95,7 @@ module ysmt_tb_share
   longint             serial_accept            [  NumThreads];
   longint             serial_done              [  NumThreads];
   longint             starve_bound;
+  bit                 trace_minimums;
   seq_t               redirect_log             [  NumThreads] [           $];
 
   // Cover points
@@ -143,7 +161,7 @@ module ysmt_tb_share
 
   function automatic int unsigned occupancy(int t, int r);
     case (r)
-      ResRob:    return (int'(status_i[t].rob_count) + RobRowUnits - 1) / RobRowUnits * RobRowUnits;
+      ResRob:    return rob_rows[t] * RobRowUnits;
       ResIq0:    return int'(status_i[t].iq0_count);
       ResIq1:    return int'(status_i[t].iq1_count);
       ResMq:     return int'(status_i[t].mq_count);
@@ -151,6 +169,57 @@ module ysmt_tb_share
       ResIntReg: return int'(status_i[t].int_regs);
       default:   return int'(status_i[t].fp_regs);
     endcase
+  endfunction
+
+  // Rows from a head sequence number over a number of entries, partly used rows counted whole
+  function automatic int unsigned rows_from(seq_t head, int unsigned entries);
+    return (int'(head) % RobRowUnits + entries + RobRowUnits - 1) / RobRowUnits;
+  endfunction
+
+  // Entries from a head to a tail sequence number, zero when the tail is older
+  function automatic int unsigned seq_span(seq_t head, seq_t tail);
+    int unsigned distance;
+    distance = int'(seq_t'(tail - head));
+    return (distance < (1 << SeqW) / 2) ? distance : 0;
+  endfunction
+
+  // Follow the ROB rows of every thread
+  // The retire port shows a commit two cycles late, so the rows are exact for two cycles ago. The
+  // end is the later of the tail and the rob_count entries, which include killed entries that
+  // the walk-back has not passed yet.
+  function automatic void take_rob_rows();
+    for (int t = 0; t < NumThreads; t++) begin
+      int unsigned entries;
+
+      // Head after the commits of two cycles ago
+      for (int i = 0; i < NumRetireSlots; i++) begin
+        if (retire_i[i].valid && !retire_i[i].trap && int'(retire_i[i].thread) == t)
+          head_seen[t]++;
+      end
+      if (flush_i[t].valid && flush_i[t].all) head_seen[t] = flush_i[t].boundary;
+
+      // Tail after the flushes and groups of this cycle
+      if (flush_i[t].valid) tail_all[t] = flush_i[t].boundary;
+      tail_all[t] += seq_t'(fe_accept_i[t]);
+      for (int h = RetireLag; h > 0; h--) begin
+        tail_history[t][h] = tail_history[t][h-1];
+        rob_history[t][h]  = rob_history[t][h-1];
+      end
+      tail_history[t][0] = tail_all[t];
+      rob_history[t][0]  = int'(status_i[t].rob_count);
+
+      entries = seq_span(head_seen[t], tail_history[t][RetireLag]);
+      if (trace_minimums && entries > rob_history[t][RetireLag] + 2 * Width)
+        $display("[%0d] SHARE trace: thread %0d head %0d tail %0d span %0d rob_count %0d", cycle,
+                 t, head_seen[t], tail_history[t][RetireLag], entries, rob_history[t][RetireLag]);
+      if (rob_history[t][RetireLag] > entries) entries = rob_history[t][RetireLag];
+      rob_rows[t] = rows_from(head_seen[t], entries);
+    end
+  endfunction
+
+  // Micro-ops in flight as the rename choice counts them
+  function automatic int unsigned in_flight(int t);
+    return int'(status_i[t].rob_count) + int'(fe_accept_i[t]) + taken_history[t][0][ResRob];
   endfunction
 
   // Limits in force
@@ -165,7 +234,7 @@ module ysmt_tb_share
     return int'(limit(t, r).cap);
   endfunction
 
-  // The ROB is held in rows, so one more row may show as held than entries need
+  // A thread at its ROB cap can open no further row
   function automatic bit at_cap(int t, int r, int held);
     int cap;
     cap = cap_in_force(t, r);
@@ -201,6 +270,18 @@ module ysmt_tb_share
   function automatic void reset_threads();
     for (int t = 0; t < NumThreads; t++) begin
       starved[t] = 0;
+      waited[t] = 0;
+      deserved_prev[t] = 0;
+      cut_short_at[t] = cycle - CutShortWait;
+      for (int r = 0; r <= NumResources; r++) group_needs[t][r] = 0;
+      head_seen[t] = '0;
+      tail_all[t] = '0;
+      for (int h = 0; h <= RetireLag; h++) begin
+        tail_history[t][h] = '0;
+        rob_history[t][h]  = 0;
+      end
+      rob_rows[t] = 0;
+      inflight_prev[t] = 0;
       throttled[t] = 0;
       miss_head_since[t] = 0;
       last_flush[t] = cycle;
@@ -376,13 +457,8 @@ module ysmt_tb_share
         if (at_cap(t, r, held)) cap_hits[t][r]++;
         if (held > cap) above_cap[t][r]++;
         // Lower the bound to what is held once a lowered cap has settled
-        // The ROB estimate from rob_count can be one row short of the rows held, because a
-        // thread also holds the partly used rows under its head and tail, so keep a row of slack.
-        if (cycle >= settle_until[t][r]) begin
-          int floor_held;
-          floor_held = (r == ResRob) ? held + int'(RobRowUnits) : held;
-          if (floor_held < ceiling[t][r]) ceiling[t][r] = (floor_held > cap) ? floor_held : cap;
-        end
+        if (cycle >= settle_until[t][r] && held < ceiling[t][r])
+          ceiling[t][r] = (held > cap) ? held : cap;
       end
       if (total > peak_total[r]) peak_total[r] = total;
     end
@@ -444,13 +520,37 @@ module ysmt_tb_share
     if (dst == RegFp) needs[ResFpReg] = 1;
   endfunction
 
+  // A thread with no more micro-ops in flight that was renamed, or that may have been chosen and
+  // lost its group to its own mispredict or flush or to a wrong guess after a whole group
+  function automatic bit chosen_before(int t);
+    for (int other = 0; other < NumThreads; other++) begin
+      bit lost;
+      if (other == t || inflight_prev[other] > inflight_prev[t] + InflightSlack) continue;
+      if (fe_accept_i[other] != 0) return 1;
+      lost = flush_i[other].valid || (cpl_i[PortAluBr].valid && cpl_i[PortAluBr].mispredict &&
+                                      int'(cpl_i[PortAluBr].thread) == other);
+      for (int r = 0; r <= NumResources; r++) lost |= group_needs[other][r];
+      if (fe_accept_i == '0 && lost) return 1;
+    end
+    return 0;
+  endfunction
+
   // Check the minimum guarantee
+  // The choice is made a cycle ahead, so a cycle counts only when the thread also qualified in
+  // the cycle before.
   function automatic void check_minimums();
+    int winner;
+    winner = -1;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (fe_accept_i[t] != 0) winner = t;
+    end
     for (int t = 0; t < NumThreads; t++) begin
       bit deserves;
       bit needs[NumResources + 1];
       int recent[NumResources + 1];
       fe_uop_t first;
+      seq_t tail;
+      int unsigned rob_held;
 
       for (int r = 0; r <= NumResources; r++) begin
         recent[r] = 0;
@@ -458,16 +558,25 @@ module ysmt_tb_share
       end
       running_for[t] = (status_i[t].state == ThreadRunning) ? running_for[t] + 1 : 0;
 
+      // After a whole group the choice goes by the resources that group needed
       first = fe_group_i[t][0];
       uop_needs(first, needs);
+      for (int r = 0; r <= NumResources; r++) needs[r] |= group_needs[t][r];
       deserves = fe_valid_i[t] && presented_prev[t] && running_for[t] > StatusLag &&
           cycles_since_reset > 16 && cycle - last_flush[t] > RecoveryQuiet && !serial_pending[t] &&
           !(first.serialize && !first.exception) && redirect_log[t].size() < RedirectLogDepth &&
-          int'(status_i[t].rob_count) <= int'(ysmt_tb_top.u_tlm.live_count[t]);
-      for (int r = 0; r < NumResources; r++) begin
-        int row;
-        row = (r == ResRob) ? int'(RobRowUnits) : 0;
-        if (needs[r] && int'(occupancy(t, r)) + recent[r] + row + 1 > int'(limit(t, r).minimum))
+          int'(status_i[t].rob_count) <= int'(ysmt_tb_top.u_tlm.live_count[t]) &&
+          cycle - cut_short_at[t] >= CutShortWait;
+
+      // ROB rows up to the groups taken before this cycle
+      // The head is taken after the commits of two cycles ago, because the engine may still
+      // count a row freed in the cycle before R1 as held.
+      tail = tail_all[t] - seq_t'(fe_accept_i[t]);
+      rob_held = rows_from(head_seen[t], seq_span(head_seen[t], tail)) * RobRowUnits;
+      if (int'(tail) % RobRowUnits == 0) rob_held += RobRowUnits;
+      if (rob_held > int'(limit(t, ResRob).minimum)) deserves = 0;
+      for (int r = ResIq0; r < NumResources; r++) begin
+        if (needs[r] && int'(occupancy(t, r)) + recent[r] + 1 > int'(limit(t, r).minimum))
           deserves = 0;
       end
 
@@ -480,36 +589,76 @@ module ysmt_tb_share
           ysmt_tb_top.u_tlm.sq_held[t] + recent[NumResources] + 1 > int'(SqEntries))
         deserves = 0;
 
-      // In dynamic mode a thread with fewer micro-ops in flight wins the choice, so a cycle in
-      // which another thread is renamed ends the count. Static mode rotates and checks them all.
-      if (fe_accept_i[t] != 0 || !deserves || (!static_mode && fe_accept_i != '0)) begin
+      // Count the cycles in which the thread is passed over
+      // In dynamic mode a thread with no more micro-ops in flight may win the choice, so such a
+      // cycle ends the count. Static mode rotates, so every other winner counts.
+      if (fe_accept_i[t] != 0 || !deserves || !deserved_prev[t]) begin
         starved[t] = 0;
+        waited[t]  = 0;
       end else begin
-        starved[t]++;
-        guard_cycles[t]++;
-        if (starved[t] > longest_starve[t]) longest_starve[t] = starved[t];
-        if (starved[t] == starve_bound + 1) begin
-          fail($sformatf(
-               "thread %0d below its minimums (rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d) not renamed for %0d cycles",
-               t,
-               status_i[t].rob_count,
-               status_i[t].iq0_count,
-               status_i[t].iq1_count,
-               status_i[t].mq_count,
-               status_i[t].fq_count,
-               status_i[t].int_regs,
-               status_i[t].fp_regs,
-               starved[t]
-               ));
+        waited[t]++;
+        if (waited[t] > longest_wait[t]) longest_wait[t] = waited[t];
+        if (!static_mode && chosen_before(t)) begin
+          starved[t] = 0;
+          lost_to_fewer[t]++;
+        end else begin
+          starved[t]++;
+          guard_cycles[t]++;
+          if (trace_minimums)
+            $display(
+                "[%0d] SHARE trace: thread %0d passed over %0d, winner %0d, in flight %0d against %0d",
+                cycle, t, starved[t], winner, winner >= 0 ? inflight_prev[winner] : 0,
+                inflight_prev[t]);
+          if (starved[t] > longest_starve[t]) longest_starve[t] = starved[t];
+          if (starved[t] == starve_bound + 1) begin
+            fail($sformatf(
+                 "thread %0d below its minimums (rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d) not renamed for %0d cycles",
+                 t,
+                 status_i[t].rob_count,
+                 status_i[t].iq0_count,
+                 status_i[t].iq1_count,
+                 status_i[t].mq_count,
+                 status_i[t].fq_count,
+                 status_i[t].int_regs,
+                 status_i[t].fp_regs,
+                 starved[t]
+                 ));
+          end
         end
       end
+      deserved_prev[t]  = deserves;
       presented_prev[t] = fe_valid_i[t];
     end
+    for (int t = 0; t < NumThreads; t++) inflight_prev[t] = in_flight(t);
+  endfunction
+
+  // A prefix that ended before a micro-op that the branch and serializing rules would let in
+  function automatic bit cut_by_allowance(int t);
+    int taken;
+    fe_uop_t next;
+    taken = int'(fe_accept_i[t]);
+    if (taken == 0 || taken >= int'(fe_count_i[t]) || taken >= Width) return 0;
+    next = fe_group_i[t][taken];
+    if (next.serialize && !next.exception) return 0;
+    for (int i = 0; i < taken; i++) begin
+      if (fe_group_i[t][i].serialize && !fe_group_i[t][i].exception) return 0;
+      if (fe_group_i[t][i].branch && next.branch) return 0;
+    end
+    return 1;
   endfunction
 
   // Record the groups taken
   function automatic void take_accepts();
     for (int t = 0; t < NumThreads; t++) begin
+      if (cut_by_allowance(t)) cut_short_at[t] = cycle;
+      for (int r = 0; r <= NumResources; r++) group_needs[t][r] = 0;
+      if (fe_accept_i[t] != 0 && fe_valid_i[t] && fe_accept_i[t] == fe_count_i[t]) begin
+        for (int i = 0; i < int'(fe_accept_i[t]) && i < Width; i++) begin
+          bit taken_needs[NumResources + 1];
+          uop_needs(fe_group_i[t][i], taken_needs);
+          for (int r = 0; r <= NumResources; r++) group_needs[t][r] |= taken_needs[r];
+        end
+      end
       for (int h = History - 1; h > 0; h--) taken_history[t][h] = taken_history[t][h-1];
       for (int r = 0; r <= NumResources; r++) taken_history[t][0][r] = 0;
       for (int i = 0; i < int'(fe_accept_i[t]) && i < Width; i++) begin
@@ -549,20 +698,34 @@ module ysmt_tb_share
     if (unresolved >= MaxCheckpointsPerThread && shared) checkpoint_full_branches++;
   endfunction
 
-  // Two flushes in one cycle while a third thread takes a group at the integer pool limit
+  // Two flushes in one cycle while a third thread takes integer registers at the pool limit
   function automatic void count_double_flush();
     int flushing;
     int unsigned int_total;
-    bit takes;
+    int taker;
+    int int_taken;
     flushing = 0;
     int_total = 0;
-    takes = 0;
+    taker = -1;
+    int_taken = 0;
     for (int t = 0; t < NumThreads; t++) begin
       if (flush_i[t].valid) flushing++;
       int_total += status_i[t].int_regs;
-      if (!flush_i[t].valid && fe_accept_i[t] != 0) takes = 1;
+      if (!flush_i[t].valid && fe_accept_i[t] != 0) begin
+        taker = t;
+        for (int i = 0; i < int'(fe_accept_i[t]) && i < Width; i++) begin
+          bit needs[NumResources + 1];
+          uop_needs(fe_group_i[t][i], needs);
+          int_taken += needs[ResIntReg];
+        end
+      end
     end
-    if (flushing >= 2 && takes && int_total + Width >= IntSpare) double_flush_last_reg++;
+    if (flushing < 2 || taker < 0 || int_taken == 0 || int_total + Width < IntSpare) return;
+    double_flush_last_reg++;
+    if (double_flush_last_reg <= 10)
+      $display(
+          "[%0d] SHARE: two threads flush while thread %0d takes %0d integer registers, %0d of %0d in flight",
+          cycle, taker, int_taken, int_total, IntSpare);
   endfunction
 
   function automatic bit in_window(longint from, longint window);
@@ -665,7 +828,8 @@ module ysmt_tb_share
     checkpoint_full_branches = 0;
     first_done = 0;
     if (!$value$plusargs("share_max_printed=%d", max_printed)) max_printed = 20;
-    if (!$value$plusargs("share_starve_bound=%d", starve_bound)) starve_bound = 64;
+    if (!$value$plusargs("share_starve_bound=%d", starve_bound)) starve_bound = NumThreads;
+    trace_minimums = $test$plusargs("share_trace");
     if (!$value$plusargs("share_cover=%s", required_covers)) required_covers = "";
     if (!$value$plusargs("peak_thread=%d", peak_thread)) peak_thread = -1;
     if (!$value$plusargs("peak_alone_from=%d", peak_alone_from)) peak_alone_from = 0;
@@ -702,6 +866,8 @@ module ysmt_tb_share
     missing_parked_cycles = 0;
     for (int t = 0; t < NumThreads; t++) begin
       longest_starve[t] = 0;
+      longest_wait[t] = 0;
+      lost_to_fewer[t] = 0;
       guard_cycles[t] = 0;
       lent_cycles[t] = 0;
       throttled_cycles[t] = 0;
@@ -719,6 +885,7 @@ module ysmt_tb_share
       reset_threads();
     end else begin
       cycles_since_reset++;
+      take_rob_rows();
       take_wakes();
       take_throttle();
       check_caps();
@@ -804,11 +971,12 @@ module ysmt_tb_share
       end
       $display("SHARE thread %0d cycles above its cap in force:%s", t, line);
       $display(
-          "SHARE thread %0d: %0d cycles below its minimums and not renamed, longest run %0d (bound %0d), %0d cycles waiting for lent room, %0d cycles miss-throttled",
-          t, guard_cycles[t], longest_starve[t], starve_bound, lent_cycles[t], throttled_cycles[t]);
+          "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for lent room, %0d cycles miss-throttled",
+          t, guard_cycles[t], longest_starve[t], starve_bound, lost_to_fewer[t], longest_wait[t],
+          lent_cycles[t], throttled_cycles[t]);
     end
     $display(
-        "SHARE cover: %0d wakes with shares lent out, %0d double flushes at the integer pool limit, %0d branches renamed behind eight unresolved under shares",
+        "SHARE cover: %0d wakes with shares lent out, %0d double flushes with integer registers taken at the pool limit, %0d branches renamed behind eight unresolved under shares",
         lent_wakes, double_flush_last_reg, checkpoint_full_branches);
     require_cover("lent_wake", lent_wakes);
     require_cover("double_flush_last_reg", double_flush_last_reg);

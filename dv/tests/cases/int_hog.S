@@ -2,11 +2,15 @@
 
 #include "ysmt_test.h"
 
+#ifndef LOOP_COUNT
+#define LOOP_COUNT 60
+#endif
+
   TEST_BEGIN
 
   li s0, 0x7fffffffffff
   li s1, 3
-  li s3, 60
+  li s3, LOOP_COUNT
 
 1:
   // Divide chain at the head

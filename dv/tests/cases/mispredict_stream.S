@@ -2,9 +2,14 @@
 
 #include "ysmt_test.h"
 
+// Loop count, set per program in variants.list
+#ifndef LOOP_COUNT
+#define LOOP_COUNT 24
+#endif
+
   TEST_BEGIN
 
-  li s0, 24
+  li s0, LOOP_COUNT
   li a0, 0
 1:
   // Branches on ready operands, taken and not taken
