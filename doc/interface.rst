@@ -717,18 +717,20 @@ that the micro-op needs is never refused for lack of room, because the rule
 keeps the unmet minimums of all running threads free. Such a thread is eligible
 in every cycle in which it presents a group, unless a rename rule holds it: a
 recovery in progress, a serializing micro-op in flight, a full redirect log,
-its store-queue credits, or the wait of up to three cycles after an allowance
-cut its group short. A reorder buffer row freed in the cycle before R1 may
-still count as held.
+its store-queue credits, the wait of up to three cycles after an allowance cut
+its group short, or, after it took its whole group, a resource of that group
+without room. A reorder buffer row freed in the cycle before R1 may still
+count as held.
 
 An eligible thread below its minimums is renamed within four cycles. In static
 mode the rotating pointer passes at most three other threads before it. In
-dynamic mode a cycle in which a thread with no more micro-ops in flight is
-renamed is not counted, because that thread wins the choice. The micro-ops in
-flight are ``rob_count`` plus the micro-ops in R1 and R2, taken in the cycle of
-the choice. A thread with more micro-ops in flight than the others therefore
-waits until its own micro-ops drain, but a thread with more micro-ops in flight
-than it never takes its rename slot.
+dynamic mode a cycle is not counted when the chosen thread has no more
+micro-ops in flight, because that thread wins the choice, whether it is renamed
+or loses its group to its own recovery or to a wrong guess after a whole group.
+The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
+in the cycle of the choice. A thread with more micro-ops in flight than the
+others therefore waits until its own micro-ops drain, but a thread with more
+micro-ops in flight than it never takes its rename slot.
 
 Writing shares
 ~~~~~~~~~~~~~~

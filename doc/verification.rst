@@ -506,17 +506,26 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          and it has no flush in the last two cycles, no walk-back, no
                          serializing micro-op in flight, room in its redirect log (four
                          mispredicted branches not retired) and no group cut short by an
-                         allowance in the last three cycles. Its ROB rows are counted from the
-                         head of two cycles earlier, and the other resources with the groups of
-                         the last five cycles added. A thread that qualifies in two cycles in a
-                         row must be renamed within four cycles, as the interface chapter gives.
-                         In dynamic mode a cycle in which the renamed thread had no more
-                         micro-ops in flight at the choice is not counted. Cycles in which other
-                         threads still hold part of its minimum after a wake are counted apart
-                         and not checked
+                         allowance in the last three cycles. After a cycle in which it took its
+                         whole group, the resources of that group must be under its minimums
+                         too. Its ROB rows are counted from the head of two cycles earlier, and
+                         the other resources with the groups of the last five cycles added. A
+                         thread that qualifies in two cycles in a row must be renamed within
+                         four cycles, as the interface chapter gives. In dynamic mode a cycle is
+                         not counted when a thread with no more micro-ops in flight at the
+                         choice was renamed, or when no thread was renamed and such a thread
+                         flushed, mispredicted or had taken its whole group in the cycle before.
+                         Cycles in which other threads still hold part of its minimum after a
+                         wake are counted apart and not checked
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
+
+In the last run of the top-level tests (``make test``), no qualifying thread was
+passed over in more than three counted cycles in a row, in either mode. The
+longest wait of a qualifying thread in dynamic mode, with the cycles that are
+not counted, was 344 cycles (``mt_double_flush_last_reg_s22``). The summary of
+every test prints both figures per thread.
 
 The block counts these cover points, and a test that names one in
 ``+share_cover`` fails when it is never reached:
@@ -599,7 +608,18 @@ The block counts these cover points, and a test that names one in
                                         flushing threads are capped at four integer registers, so the
                                         registers they free go to the ``int_hog`` threads, whose caps let
                                         them take the last free register. Two flushes in one cycle need a
-                                        full flush, because only one mispredict is resolved per cycle
+                                        full flush, because only one mispredict is resolved per cycle.
+                                        Both fail their cover point and are known failures
+   ``share_double_flush_refetch``,      A thread of loads that pass an older store and are refetched at
+   ``share_double_flush_refetch_gaps``  the head (``refetch_stream``), a thread of forward branches, many
+                                        of them taken against the static prediction
+                                        (``mispredict_stream_long``), a thread that holds 123 integer
+                                        registers behind divides of 1,000 cycles (``int_hog_short``) and
+                                        a capped integer stream (``mt_bandwidth_short``). The integer caps
+                                        (2, 4, 123 and 2) add up to the pool, so every register the stream
+                                        takes while the others are at their caps is one of the last four.
+                                        Threads 0, 1 and 3 are held for 400 cycles so that thread 2 fills
+                                        its cap first. The second test adds front-end gaps and seed 24
    ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
                                         of checkpoints
    ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three

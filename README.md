@@ -130,21 +130,33 @@ are listed in `dv/tests/known_failures.list` and below.
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
 - The corner case of two threads flushing in one cycle while a third takes the
-  last free register is not reached on main. The two double-flush share tests
-  reached it in one cycle per run, with small integer caps on the flushing
-  threads, until a later change of rename timing lost that cycle. They fail
-  their cover point and are listed in `dv/tests/known_failures.list`.
+  last free register is reached by `share_double_flush_refetch` and
+  `share_double_flush_refetch_gaps` (in 4 and 5 cycles of their runs,
+  `make test`). Only one mispredict is resolved and only one head event is
+  decided per cycle, so two flushes in one cycle need a mispredict and a full
+  flush together. These tests pair a thread of refetched loads with a thread
+  of mispredicted forward branches, under integer caps that add up to the
+  pool. The older tests
+  `share_double_flush_last_reg` and `share_double_flush_last_reg_s24`, whose
+  only full flushes are 75 environment calls, still fail their cover point and
+  stay in `dv/tests/known_failures.list`.
 - A thread whose group an allowance cut short waits up to three cycles for the
   rest to fit, which costs a lone thread rename cycles at a cap.
-- The share checker estimates ROB occupancy from `rob_count`, which can be one
-  row short of the rows a thread holds, so it checks the ROB cap with one row
-  of slack after a cap is lowered.
+- The share checker counts ROB rows from sequence numbers. It knows them two
+  cycles late, because the retire port shows a commit two cycles after it, and
+  during a walk-back it counts the killed entries that `rob_count` still holds.
 - The replayed counters can be checked only within bounds at the ports,
   because a dropped issue is never presented.
-- In dynamic mode the share checker tests the minimum guarantee only as a
-  bound of 64 cycles in which a thread below its minimums is not renamed, and
-  it checks that a missed head load sets the miss throttle but not the 16-cycle
-  hold after the load completes.
+- A thread below its minimums must be renamed within four cycles (interface
+  chapter), but in dynamic mode a cycle in which a thread with no more
+  micro-ops in flight is renamed is not counted. The specification therefore
+  gives no absolute bound in dynamic mode: a thread waits as long as the others
+  keep fewer micro-ops in flight than it holds (longest wait 344 cycles, in
+  `mt_double_flush_last_reg_s22`, `make test`). The checker cannot see which thread was chosen in a cycle in which none is
+  renamed, so it excuses such a cycle when a thread with no more micro-ops in
+  flight flushed, mispredicted or had taken its whole group in the cycle
+  before. It checks that a missed head load sets the miss throttle but not the
+  16-cycle hold after the load completes.
 - The reference model checks the `retired` and `issued` timing of the status
   port in every test. Its prediction of `rob_count`, `int_regs` and `fp_regs`
   counts its differences but fails a test only with `+tlm_status_counts`. It
