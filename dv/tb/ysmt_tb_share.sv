@@ -52,24 +52,24 @@ module ysmt_tb_share
   localparam int unsigned InflightSlack = 0;
 
   // Register model
-  share_t             shares                   [  NumThreads] [NumResources];
+  share_t             shares                   [  NumThreads] [    NumResources];
   bit                 static_mode;
   logic        [15:0] replay_threshold;
   logic        [15:0] replay_decay;
 
   // Occupancy bounds
-  int                 ceiling                  [  NumThreads] [NumResources];
-  longint             settle_until             [  NumThreads] [NumResources];
-  longint             cap_hits                 [  NumThreads] [NumResources];
-  longint             above_cap                [  NumThreads] [NumResources];
+  int                 ceiling                  [  NumThreads] [    NumResources];
+  longint             settle_until             [  NumThreads] [    NumResources];
+  longint             cap_hits                 [  NumThreads] [    NumResources];
+  longint             above_cap                [  NumThreads] [    NumResources];
   int unsigned        peak_total               [NumResources];
-  int unsigned        taken_history            [  NumThreads] [     History] [NumResources + 1];
+  int unsigned        taken_history            [  NumThreads] [         History] [NumResources + 1];
 
   // ROB rows from sequence numbers
   seq_t               head_seen                [  NumThreads];
   seq_t               tail_all                 [  NumThreads];
-  seq_t               tail_history             [  NumThreads] [RetireLag + 1];
-  int unsigned        rob_history              [  NumThreads] [RetireLag + 1];
+  seq_t               tail_history             [  NumThreads] [   RetireLag + 1];
+  int unsigned        rob_history              [  NumThreads] [   RetireLag + 1];
   int unsigned        rob_rows                 [  NumThreads];
   int unsigned        inflight_prev            [  NumThreads];
 
@@ -96,7 +96,7 @@ module ysmt_tb_share
   longint             serial_done              [  NumThreads];
   longint             starve_bound;
   bit                 trace_minimums;
-  seq_t               redirect_log             [  NumThreads] [           $];
+  seq_t               redirect_log             [  NumThreads] [               $];
 
   // Cover points
   longint             lent_wakes;
@@ -193,8 +193,7 @@ module ysmt_tb_share
 
       // Head after the commits of two cycles ago
       for (int i = 0; i < NumRetireSlots; i++) begin
-        if (retire_i[i].valid && !retire_i[i].trap && int'(retire_i[i].thread) == t)
-          head_seen[t]++;
+        if (retire_i[i].valid && !retire_i[i].trap && int'(retire_i[i].thread) == t) head_seen[t]++;
       end
       if (flush_i[t].valid && flush_i[t].all) head_seen[t] = flush_i[t].boundary;
 
@@ -206,12 +205,19 @@ module ysmt_tb_share
         rob_history[t][h]  = rob_history[t][h-1];
       end
       tail_history[t][0] = tail_all[t];
-      rob_history[t][0]  = int'(status_i[t].rob_count);
+      rob_history[t][0] = int'(status_i[t].rob_count);
 
       entries = seq_span(head_seen[t], tail_history[t][RetireLag]);
       if (trace_minimums && entries > rob_history[t][RetireLag] + 2 * Width)
-        $display("[%0d] SHARE trace: thread %0d head %0d tail %0d span %0d rob_count %0d", cycle,
-                 t, head_seen[t], tail_history[t][RetireLag], entries, rob_history[t][RetireLag]);
+        $display(
+            "[%0d] SHARE trace: thread %0d head %0d tail %0d span %0d rob_count %0d",
+            cycle,
+            t,
+            head_seen[t],
+            tail_history[t][RetireLag],
+            entries,
+            rob_history[t][RetireLag]
+        );
       if (rob_history[t][RetireLag] > entries) entries = rob_history[t][RetireLag];
       rob_rows[t] = rows_from(head_seen[t], entries);
     end
@@ -275,7 +281,7 @@ module ysmt_tb_share
       cut_short_at[t] = cycle - CutShortWait;
       for (int r = 0; r <= NumResources; r++) group_needs[t][r] = 0;
       head_seen[t] = '0;
-      tail_all[t] = '0;
+      tail_all[t]  = '0;
       for (int h = 0; h <= RetireLag; h++) begin
         tail_history[t][h] = '0;
         rob_history[t][h]  = 0;
@@ -607,8 +613,13 @@ module ysmt_tb_share
           if (trace_minimums)
             $display(
                 "[%0d] SHARE trace: thread %0d passed over %0d, winner %0d, in flight %0d against %0d",
-                cycle, t, starved[t], winner, winner >= 0 ? inflight_prev[winner] : 0,
-                inflight_prev[t]);
+                cycle,
+                t,
+                starved[t],
+                winner,
+                winner >= 0 ? inflight_prev[winner] : 0,
+                inflight_prev[t]
+            );
           if (starved[t] > longest_starve[t]) longest_starve[t] = starved[t];
           if (starved[t] == starve_bound + 1) begin
             fail($sformatf(
@@ -725,7 +736,12 @@ module ysmt_tb_share
     if (double_flush_last_reg <= 10)
       $display(
           "[%0d] SHARE: two threads flush while thread %0d takes %0d integer registers, %0d of %0d in flight",
-          cycle, taker, int_taken, int_total, IntSpare);
+          cycle,
+          taker,
+          int_taken,
+          int_total,
+          IntSpare
+      );
   endfunction
 
   function automatic bit in_window(longint from, longint window);
