@@ -480,8 +480,11 @@ Shares, static mode and the miss throttle
 The block ``ysmt_tb_share`` runs in every test. It keeps its own copy of the
 share, mode and replay throttle registers, written from the APB accesses it
 observes, and reads the occupancy of every thread from ``status_o``. The ROB
-occupancy is taken as four times the rows that ``rob_count`` entries need at
-least, because a thread holds whole rows.
+occupancy is counted in rows from sequence numbers. The head is the oldest
+micro-op after the commits shown on the retire port, and the tail follows the
+groups taken and the flush boundaries. The retire port shows a commit two cycles
+late, so the rows are exact for two cycles earlier. They include the killed
+entries that ``rob_count`` still holds until the walk-back has passed them.
 
 .. table:: Checks of the share block
 
@@ -498,18 +501,31 @@ least, because a thread holds whole rows.
                          ``miss_throttled`` is set. After a cap is lowered the thread may keep
                          what it holds, and from six cycles after the write its occupancy may
                          only fall until it is under the new cap
-   Minimums              A running thread that presents a group, whose first micro-op fits
-                         under its minimums with the groups of the last five cycles counted, and
-                         that has no flush in the last eight cycles, no walk-back, no
-                         serializing micro-op in flight and room in its redirect log (four
-                         mispredicted branches not retired), is renamed within 64 cycles in
-                         static mode. In dynamic mode, where a thread with fewer micro-ops in
-                         flight wins the choice, no 64 cycles in a row may pass in which no
-                         thread is renamed while it waits. Cycles in which other threads still
-                         hold part of its minimum after a wake are counted apart and not checked
+   Minimums              A running thread qualifies in a cycle when it presents a group in that
+                         cycle and the one before, its first micro-op fits under its minimums,
+                         and it has no flush in the last two cycles, no walk-back, no
+                         serializing micro-op in flight, room in its redirect log (four
+                         mispredicted branches not retired) and no group cut short by an
+                         allowance in the last three cycles. After a cycle in which it took its
+                         whole group, the resources of that group must be under its minimums
+                         too. Its ROB rows are counted from the head of two cycles earlier, and
+                         the other resources with the groups of the last five cycles added. A
+                         thread that qualifies in two cycles in a row must be renamed within
+                         four cycles, as the interface chapter gives. In dynamic mode a cycle is
+                         not counted when a thread with no more micro-ops in flight at the
+                         choice was renamed, or when no thread was renamed and such a thread
+                         flushed, mispredicted or had taken its whole group in the cycle before.
+                         Cycles in which other threads still hold part of its minimum after a
+                         wake are counted apart and not checked
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
+
+In the last run of the top-level tests (``make test``), no qualifying thread was
+passed over in more than three counted cycles in a row, in either mode. The
+longest wait of a qualifying thread in dynamic mode, with the cycles that are
+not counted, was 344 cycles (``mt_double_flush_last_reg_s22``). The summary of
+every test prints both figures per thread.
 
 The block counts these cover points, and a test that names one in
 ``+share_cover`` fails when it is never reached:
@@ -517,7 +533,8 @@ The block counts these cover points, and a test that names one in
 * ``lent_wake``, a parked thread woken by a ``THREAD_CTRL`` write while the
   other threads hold part of its minimum.
 * ``double_flush_last_reg``, a cycle in which two threads flush and a third
-  takes a group with the integer pool within four registers of full.
+  takes a group with an integer destination while the integer registers in
+  flight, summed from ``status_o``, are within four of the pool.
 * ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
   thread are unresolved, with shares other than the reset values or in static
   mode.
@@ -544,7 +561,11 @@ The block counts these cover points, and a test that names one in
                                    the others hold part of its minimum (at most 4,000
                                    cycles later)
    ``+share_cover=NAME,...``       Cover points that must be reached
-   ``+share_starve_bound=N``       Bound of the minimum check (64)
+   ``+share_starve_bound=N``       Bound of the minimum check (4)
+   ``+share_trace``                Print every counted cycle of the minimum check and
+                                   every cycle in which the ROB head from the retire
+                                   port lies more than two groups behind
+                                   ``rob_count``
    ``+peak_thread=T``              Compare the peak occupancy of T over
                                    ``+peak_window`` cycles from ``+peak_alone_from`` and
                                    from ``+peak_shared_from``, which must be equal
@@ -587,7 +608,18 @@ The block counts these cover points, and a test that names one in
                                         flushing threads are capped at four integer registers, so the
                                         registers they free go to the ``int_hog`` threads, whose caps let
                                         them take the last free register. Two flushes in one cycle need a
-                                        full flush, because only one mispredict is resolved per cycle
+                                        full flush, because only one mispredict is resolved per cycle.
+                                        Both fail their cover point and are known failures
+   ``share_double_flush_refetch``,      A thread of loads that pass an older store and are refetched at
+   ``share_double_flush_refetch_gaps``  the head (``refetch_stream``), a thread of forward branches, many
+                                        of them taken against the static prediction
+                                        (``mispredict_stream_long``), a thread that holds 123 integer
+                                        registers behind divides of 1,000 cycles (``int_hog_short``) and
+                                        a capped integer stream (``mt_bandwidth_short``). The integer caps
+                                        (2, 4, 123 and 2) add up to the pool, so every register the stream
+                                        takes while the others are at their caps is one of the last four.
+                                        Threads 0, 1 and 3 are held for 400 cycles so that thread 2 fills
+                                        its cap first. The second test adds front-end gaps and seed 24
    ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
                                         of checkpoints
    ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three
