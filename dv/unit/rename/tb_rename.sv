@@ -34,6 +34,8 @@ module tb_rename;
   thread_shares_t [NumThreads-1:0] shares;
   thread_state_e [NumThreads-1:0] thread_state;
 
+  bit mode_static;
+
   // Responses
   count_t [NumThreads-1:0] fe_accept;
   dispatch_t dispatch;
@@ -56,10 +58,11 @@ module tb_rename;
       .queue_count_i   (queue_count),
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
-      .mode_static_i   (1'b0),
+      .mode_static_i   (mode_static),
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i('0),
+      .replay_apply_i  ('0),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -208,6 +211,9 @@ module tb_rename;
   int restores;
   int walks;
   int no_cp_branches;
+  bit plain_uops;
+  bit short_groups;
+  bit exact_eligibility;
 
   function automatic void report(string what, longint expected, longint seen);
     errors++;
@@ -233,6 +239,13 @@ module tb_rename;
     uop.dst_class = RegInt;
     uop.dst = areg_t'($urandom_range(6));
     uop.uop_class = UopAlu;
+    if (plain_uops) begin
+      uop.uop_class  = UopNone;
+      uop.src1_class = RegNone;
+      uop.src2_class = RegNone;
+      uop.dst_class  = RegNone;
+      return uop;
+    end
     pick = alu_only ? 50 : $urandom_range(99);
     if (alu_only) uop.src1 = '0;
     if (pick < branch_rate) begin
@@ -314,6 +327,138 @@ module tb_rename;
     return total;
   endfunction
 
+  // Thread choice reference
+  int choice_pointer;
+  bit choice_pending;
+  int choice_expected;
+  int accepted_before[NumThreads];
+  bit serial_before[NumThreads];
+  int choice_cycles;
+  int choice_ties;
+  int tie_after[NumThreads];
+  int r1_decides;
+  int r2_decides;
+  int static_differs;
+
+  // First eligible thread at or after the pointer, the fewest in flight first in dynamic mode
+  function automatic int choose(thread_mask_t eligible, int in_flight[NumThreads], int pointer,
+                                bit rotate_only);
+    int winner;
+    winner = -1;
+    for (int offset = 0; offset < NumThreads; offset++) begin
+      int thread;
+      thread = (pointer + offset) % NumThreads;
+      if (!eligible[thread]) continue;
+      if (winner < 0 || (!rotate_only && in_flight[thread] < in_flight[winner])) winner = thread;
+    end
+    return winner;
+  endfunction
+
+  function automatic void choice_reset();
+    choice_pointer = 0;
+    choice_pending = 1'b0;
+    choice_expected = 0;
+    accepted_before = '{default: 0};
+    serial_before = '{default: 1'b0};
+  endfunction
+
+  function automatic void choice_clear_counts();
+    choice_cycles = 0;
+    choice_ties = 0;
+    tie_after = '{default: 0};
+    r1_decides = 0;
+    r2_decides = 0;
+    static_differs = 0;
+  endfunction
+
+  // Check last cycle's choice and predict this cycle's from the specification's rule
+  function automatic void check_choice();
+    thread_mask_t eligible;
+    thread_mask_t allowed;
+    bit serial_now[NumThreads];
+    int in_flight[NumThreads];
+    int fewer_r1[NumThreads];
+    int fewer_r2[NumThreads];
+    int expected;
+    int lowest;
+    int tied;
+
+    // The thread chosen last cycle is the one in R1 now
+    if (choice_pending) begin
+      if (!dut.u_dispatch.sel_valid_q) begin
+        report("thread chosen for R1, none seen", choice_expected, -1);
+      end else if (int'(dut.u_dispatch.sel_thread_q) != choice_expected) begin
+        report("thread chosen for R1", choice_expected, dut.u_dispatch.sel_thread_q);
+      end
+    end else if (dut.u_dispatch.sel_valid_q) begin
+      report("thread chosen for R1 with no thread eligible", -1, dut.u_dispatch.sel_thread_q);
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (fe_accept[thread] != '0 && !(choice_pending && thread == choice_expected)) begin
+        report("micro-ops taken from a thread that was not chosen", choice_expected, thread);
+      end
+    end
+
+    // Eligibility must meet every condition the testbench knows of
+    eligible = dut.u_dispatch.eligible;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      serial_now[thread] = 1'b0;
+      for (int slot = 0; slot < int'(fe_accept[thread]); slot++) begin
+        if ((fe_group[thread][slot].serialize || fe_group[thread][slot].wfi) &&
+            !fe_group[thread][slot].exception) begin
+          serial_now[thread] = 1'b1;
+        end
+      end
+      allowed[thread] = fe_valid[thread] && !thread_block[thread] && !flush[thread].valid &&
+          !serial_now[thread] && !serial_before[thread];
+      foreach (rob[thread][index]) begin
+        if (rob[thread][index].serialize) allowed[thread] = 1'b0;
+      end
+    end
+    if ((eligible & ~allowed) != '0) report("eligible threads", allowed, eligible);
+    else if (exact_eligibility && eligible != allowed) report("eligible threads", allowed, eligible);
+
+    // Micro-ops in flight: the reorder buffer plus the groups in R1 and R2
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      in_flight[thread] = int'(rob_count[thread]) + int'(fe_accept[thread]) + accepted_before[thread];
+      fewer_r1[thread] = in_flight[thread] - ((fe_accept[thread] != '0) ? 1 : 0);
+      fewer_r2[thread] = in_flight[thread] - ((accepted_before[thread] != 0) ? 1 : 0);
+    end
+    expected = choose(eligible, in_flight, choice_pointer, mode_static);
+
+    // Cases that decided the choice
+    if (expected >= 0) begin
+      choice_cycles++;
+      lowest = in_flight[expected];
+      tied = 0;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (eligible[thread] && in_flight[thread] == lowest) tied++;
+      end
+      if (!mode_static && tied > 1) begin
+        choice_ties++;
+        if (eligible[choice_pointer] && in_flight[choice_pointer] == lowest) begin
+          tie_after[(choice_pointer + NumThreads - 1) % NumThreads]++;
+        end
+      end
+      if (!mode_static && choose(eligible, fewer_r1, choice_pointer, 1'b0) != expected) r1_decides++;
+      if (!mode_static && choose(eligible, fewer_r2, choice_pointer, 1'b0) != expected) r2_decides++;
+      if (mode_static && choose(eligible, in_flight, choice_pointer, 1'b0) != expected) begin
+        static_differs++;
+      end
+    end
+
+    // The pointer moves past every winner
+    choice_pending = expected >= 0;
+    if (expected >= 0) begin
+      choice_expected = expected;
+      choice_pointer  = (expected + 1) % NumThreads;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      accepted_before[thread] = int'(fe_accept[thread]);
+      serial_before[thread] = serial_now[thread];
+    end
+  endfunction
+
   // ALU port that holds the skewed load, a different one every 200 cycles
   function automatic int skewed_port();
     return ((cycle - alu_skew_from) / 200) % 3;
@@ -351,6 +496,7 @@ module tb_rename;
         fe_valid[thread] = 1'b1;
         fe_count[thread] = count_t'((fe_queue[thread].size() < Width) ? fe_queue[thread].size() :
                                                                        Width);
+        if (short_groups) fe_count[thread] = count_t'($urandom_range(int'(fe_count[thread]), 1));
         for (int slot = 0; slot < int'(fe_count[thread]); slot++) begin
           fe_group[thread][slot] = fe_queue[thread][slot];
         end
@@ -687,6 +833,7 @@ module tb_rename;
     if (dut.u_rename.r2_valid_q && flush[dut.u_rename.r2_thread_q].valid) r2_squashes++;
     check_sources();
     check_dispatch();
+    check_choice();
 
     // No group is taken with an allowance computed from zero free rows
     if (fe_accept != '0 && rows_before == 0) begin
@@ -775,6 +922,7 @@ module tb_rename;
   task automatic apply_reset();
     rst_n = 1'b0;
     model_reset();
+    choice_reset();
     flush = '0;
     restore = '0;
     walk = '0;
@@ -848,6 +996,11 @@ module tb_rename;
     alu_skew_from = -1;
     hold_commit = 1'b0;
     rows_before = -1;
+    mode_static = 1'b0;
+    plain_uops = 1'b0;
+    short_groups = 1'b0;
+    exact_eligibility = 1'b0;
+    choice_clear_counts();
     apply_reset();
     active = threads;
     front_end_on = 1'b1;
@@ -876,6 +1029,67 @@ module tb_rename;
     end
     alu_only = 1'b0;
     drain_and_check("bandwidth");
+  endtask
+
+  // Thread choice under plain micro-ops that never meet a limit
+  task automatic begin_choice_test(string name, int seed);
+    begin_test(name, seed, '1);
+    branch_rate = 0;
+    mispredict_rate = 0;
+    quick_mispredict = 0;
+    exception_rate = 0;
+    tight_queues = 1'b0;
+    plain_uops = 1'b1;
+    short_groups = 1'b1;
+    exact_eligibility = 1'b1;
+  endtask
+
+  task automatic end_choice_test(string name);
+    $display("  choice: %0d cycles, %0d ties, R1 decided %0d, R2 decided %0d, static order %0d",
+             choice_cycles, choice_ties, r1_decides, r2_decides, static_differs);
+    plain_uops = 1'b0;
+    short_groups = 1'b0;
+    exact_eligibility = 1'b0;
+    drain_and_check(name);
+    mode_static = 1'b0;
+  endtask
+
+  // Ties between threads with equal counts, after every winner
+  task automatic test_choice_ties(int seed);
+    begin_choice_test("choice ties", seed);
+    idle_rate = 40;
+    repeat (1500) step();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (tie_after[thread] == 0) begin
+        report($sformatf("ties decided by the pointer after thread %0d won", thread), 1, 0);
+      end
+    end
+    end_choice_test("choice ties");
+  endtask
+
+  // Counts of the groups in R1 and R2, with commits held in turns
+  task automatic test_choice_in_flight(int seed);
+    begin_choice_test("choice in flight", seed);
+    idle_rate = 20;
+    repeat (30) begin
+      hold_commit = 1'b1;
+      repeat (20) step();
+      hold_commit = 1'b0;
+      repeat (30) step();
+    end
+    if (r1_decides == 0) report("choices decided by one micro-op in R1", 1, 0);
+    if (r2_decides == 0) report("choices decided by one micro-op in R2", 1, 0);
+    end_choice_test("choice in flight");
+  endtask
+
+  // Static mode: round-robin, counts not compared
+  task automatic test_choice_static(int seed);
+    begin_choice_test("choice static", seed);
+    mode_static = 1'b1;
+    idle_rate = 40;
+    repeat (1500) step();
+    if (static_differs == 0) report("choices where static mode overrides the counts", 1, 0);
+    end_choice_test("choice static");
   endtask
 
   initial begin
@@ -948,6 +1162,11 @@ module tb_rename;
     hold_commit = 1'b0;
     drain_and_check("reorder buffer rows");
     exception_rate = 0;
+
+    // Thread choice against the reference
+    test_choice_ties(seeds[0]);
+    test_choice_in_flight(seeds[1]);
+    test_choice_static(seeds[2]);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
