@@ -717,7 +717,7 @@ without its ``ysmt_`` prefix.
    m05    rob_commit:130         control  swap      unit:rob           killed
    m06    dispatch:188           control  swap      unit:rename        killed
    m07    rob:249                control  offbyone  unit:rob           killed
-   m08    dispatch:602           control  offbyone  unit:rename        waived
+   m08    dispatch:602           control  offbyone  unit:rename        killed
    m09    recovery:235           control  offbyone  unit:rob           killed
    m10    rob_commit:131         control  drop      unit:rob           killed
    m12    rename:265             control  drop      unit:rename        killed
@@ -739,7 +739,7 @@ without its ``ysmt_`` prefix.
    m31    rob_commit:180         control  invert    unit:rob           killed
    m32    select:58              control  swap      unit:issue_queue   killed
    m33    rob_commit:309         data     offbyone  unit:rob           killed
-   m34    dispatch:592           data     stuck     unit:rename        survived
+   m34    dispatch:592           data     stuck     unit:rename        killed
    =====  =====================  =======  ========  =================  ==========
 
 The draw held 30 rows. The replay and share changes later rewrote the lines
@@ -753,8 +753,9 @@ rename cluster test now checks the ALU port order under a skewed port load
 register unit test was written for m01 to m03, whose top-level test writes
 neither register. Row m30 writes a default that the following lines overwrite
 in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
-eqy. Row m08 is waived with its reason in the table, because the rename
-cluster test has no reference of the thread choice. The reorder buffer rows
+eqy. Row m08 changes the tie order in the cycle after thread 2 was chosen. It
+survived the test of the draw and was waived until the rename cluster test
+had a reference of the thread choice, which now kills it. The reorder buffer rows
 test that was added for m21 stays in the rename cluster test. The verdicts of
 m01 to m30 were first taken before the replay and share changes, on the lines
 as drawn.
@@ -771,11 +772,10 @@ test of the draw, because the reorder buffer test applied no load status. The
 test now marks uncompleted head loads as missed at random and checks that
 ``miss_throttled`` falls exactly 18 cycles after the last cycle with a missed
 head, which is the 16-cycle hold plus the cycle that decides it and the output
-register. That check kills m33. Row m34 survives the rename cluster test in
-both configurations. It changes only the count of micro-ops in flight that
-orders the threads for dispatch, and like m08 it needs a reference of the
-thread choice in that test, which does not exist yet. Row m34 is neither
-killed, proved equivalent nor waived, so ``make mutants`` fails on it.
+register. That check kills m33. Row m34 survived the rename cluster test of
+the draw in both configurations, because it changes only the count of
+micro-ops in flight that orders the threads for dispatch. The reference of the
+thread choice in that test kills it, as it does m08.
 
 With replay and shares on the tree the CI set holds 15 rows.
 ``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` took 1,159 s (19 minutes 20

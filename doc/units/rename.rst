@@ -304,6 +304,33 @@ micro-ops in 200 cycles in the full configuration (it reaches 800). The
 two-thread configuration has only eight spare registers per class, so there the
 case only reports its rate.
 
+A reference of the thread choice runs in every case. In each cycle it reads
+the eligible threads of ``ysmt_dispatch`` and checks that each of them presents
+a group, is neither blocked nor flushed, and has no serializing micro-op in R1,
+R2 or the reorder buffer. It predicts the chosen thread from the rule above,
+counting the micro-ops in flight as ``rob_count_i`` plus ``fe_accept_o`` of this
+cycle and of the previous one, with its own rotating pointer. The prediction
+must be the thread in R1 in the next cycle, and no other thread may have
+micro-ops accepted. The testbench does not model the allowances, so in the
+random cases a thread that meets these conditions is taken as eligible when the
+unit says so.
+
+Three cases drive micro-ops of class ``UopNone`` without registers, so that no
+allowance can bind. In them the eligible threads must be exactly those that
+present a group, and every thread's group size is drawn from one to four.
+
+==================  ===========================================  ===================================
+Case                Stimulus                                     Must be reached
+==================  ===========================================  ===================================
+choice ties         Every thread, front end idle 40% of cycles   A tie settled by the pointer after
+                                                                 each thread has won
+choice in flight    Commits held for 20 cycles in every 50       A choice that changes when the group
+                                                                 in R1 has one micro-op less, and
+                                                                 one for the group in R2
+choice static       Static mode, front end idle 40% of cycles    A choice where the rotation differs
+                                                                 from the fewest in flight
+==================  ===========================================  ===================================
+
 Every other case drives shares that never bind (minimum zero, cap the pool). The
 ``shares`` case runs every thread under uneven shares (thread 0 has an eighth of
 each pool as minimum and half of it as cap, the others a thirty-second as
