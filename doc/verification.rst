@@ -785,12 +785,20 @@ the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
 it with the new check. Before the replay and share changes the CI set held 13
 rows and took 1,472 s.
 
-Of the rows outside the CI set, m04, m09, m15, m23, m25, m27 and m30 (reorder
-buffer test) and m06 (rename cluster test) were run again on the tree with
-replay and shares with ``bash scripts/mutants.sh``. All of them were killed
-except m30, which survived as before. Its eqy proof was not run again on that
-tree. Rows m08, m13, m17, m18, m20 and m28 were not run again, so their
-verdicts in the table are those taken before the replay and share changes.
+Every row of ``rtl/ysmt_dispatch.sv`` and ``rtl/ysmt_recovery.sv`` outside the
+CI set was then run again with ``bash scripts/mutants.sh`` on the tree with
+replay, shares and the reference of the thread choice: m04, m09, m15, m25, m27
+and m30 against the reorder buffer test, and m06, m08, m13, m17, m18, m20, m28
+and m34 against the rename cluster test. All of them were killed except m30,
+which survived as before. Row m17 is now caught first by the eligibility check
+of the reference, row m18 by the ``OneWinner`` assertion of the dispatch unit.
+Row m23 was last run on the tree with replay and shares and was not run again.
+
+These rows stay outside the CI set, because a row joins it only when its run
+takes under 60 s. On an eight-core machine shared with other builds (load
+average above 20), one row took 180 s to 260 s against the reorder buffer test
+and 660 s to 800 s against the rename cluster test, most of it in the
+Verilator builds of the testbench.
 
 Cover points
 ------------
@@ -836,3 +844,10 @@ the model checks the replayed counts against bounds and never exactly, and it
 knows the replay throttle only when the applied conflicts prove it. The exact
 cycles of the review finding 6 case cannot be forced, so those tests count how
 often a throttled load and another thread's load met two cycles apart.
+
+The reference of the thread choice in the rename cluster test does not model
+the allowances. In the random cases it takes the eligible threads from the
+unit once they meet the conditions it knows, so an allowance that wrongly
+blocks a thread is not caught there. It checks neither the wait of up to three
+cycles after a group was cut short nor the eligibility guess after a whole
+group was taken.

@@ -119,13 +119,12 @@ are listed in `dv/tests/known_failures.list` and below.
 - The coverage and formal targets do not exist yet.
 - Mutants: the table holds 30 rows (26 of the first draw, whose other four
   lines were rewritten by the replay and share changes, and four of a second
-  draw). m34 (a stuck bit of the in-flight count that orders the threads for
-  rename) survives, because no test has a reference for the thread choice, and
-  m08 is waived for the same reason. m30 is proved equivalent by eqy on the
-  tree before replay and shares. Six rows outside the CI set (m08, m13, m17,
-  m18, m20, m28) were last run before replay and shares. The dispatch and
-  commit-recovery rows run outside CI, so `make mutants` without a set fails
-  on m34. See `doc/verification.rst`.
+  draw). m08 (the tie order after thread 2 was chosen) and m34 (a stuck bit of
+  the in-flight count that orders the threads for rename) are killed by the
+  reference of the thread choice in the rename cluster test, so no row is
+  waived. m30 survives and was proved equivalent by eqy on the tree before
+  replay and shares. The dispatch and commit-recovery rows run outside CI,
+  because each takes minutes against its unit test. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
