@@ -355,11 +355,11 @@ module tb_rename;
   endfunction
 
   function automatic void choice_reset();
-    choice_pointer = 0;
-    choice_pending = 1'b0;
+    choice_pointer  = 0;
+    choice_pending  = 1'b0;
     choice_expected = 0;
     accepted_before = '{default: 0};
-    serial_before = '{default: 1'b0};
+    serial_before   = '{default: 1'b0};
   endfunction
 
   function automatic void choice_clear_counts();
@@ -416,7 +416,8 @@ module tb_rename;
       end
     end
     if ((eligible & ~allowed) != '0) report("eligible threads", allowed, eligible);
-    else if (exact_eligibility && eligible != allowed) report("eligible threads", allowed, eligible);
+    else if (exact_eligibility && eligible != allowed)
+      report("eligible threads", allowed, eligible);
 
     // Micro-ops in flight: the reorder buffer plus the groups in R1 and R2
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -430,18 +431,20 @@ module tb_rename;
     if (expected >= 0) begin
       choice_cycles++;
       lowest = in_flight[expected];
-      tied = 0;
+      tied   = 0;
       for (int thread = 0; thread < NumThreads; thread++) begin
         if (eligible[thread] && in_flight[thread] == lowest) tied++;
       end
       if (!mode_static && tied > 1) begin
         choice_ties++;
         if (eligible[choice_pointer] && in_flight[choice_pointer] == lowest) begin
-          tie_after[(choice_pointer + NumThreads - 1) % NumThreads]++;
+          tie_after[(choice_pointer+NumThreads-1)%NumThreads]++;
         end
       end
-      if (!mode_static && choose(eligible, fewer_r1, choice_pointer, 1'b0) != expected) r1_decides++;
-      if (!mode_static && choose(eligible, fewer_r2, choice_pointer, 1'b0) != expected) r2_decides++;
+      if (!mode_static && choose(eligible, fewer_r1, choice_pointer, 1'b0) != expected)
+        r1_decides++;
+      if (!mode_static && choose(eligible, fewer_r2, choice_pointer, 1'b0) != expected)
+        r2_decides++;
       if (mode_static && choose(eligible, in_flight, choice_pointer, 1'b0) != expected) begin
         static_differs++;
       end
@@ -455,7 +458,7 @@ module tb_rename;
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       accepted_before[thread] = int'(fe_accept[thread]);
-      serial_before[thread] = serial_now[thread];
+      serial_before[thread]   = serial_now[thread];
     end
   endfunction
 
@@ -1086,7 +1089,7 @@ module tb_rename;
   task automatic test_choice_static(int seed);
     begin_choice_test("choice static", seed);
     mode_static = 1'b1;
-    idle_rate = 40;
+    idle_rate   = 40;
     repeat (1500) step();
     if (static_differs == 0) report("choices where static mode overrides the counts", 1, 0);
     end_choice_test("choice static");
