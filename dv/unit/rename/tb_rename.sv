@@ -371,7 +371,7 @@ module tb_rename;
     static_differs = 0;
   endfunction
 
-  // Check last cycle's choice and predict this cycle's from the specification's rule
+  // Check last cycle's choice and predict this cycle's
   function automatic void check_choice();
     thread_mask_t eligible;
     thread_mask_t allowed;
@@ -419,7 +419,7 @@ module tb_rename;
     else if (exact_eligibility && eligible != allowed)
       report("eligible threads", allowed, eligible);
 
-    // Micro-ops in flight: the reorder buffer plus the groups in R1 and R2
+    // Micro-ops in flight in the reorder buffer, R1 and R2
     for (int thread = 0; thread < NumThreads; thread++) begin
       in_flight[thread] = int'(rob_count[thread]) + int'(fe_accept[thread]) + accepted_before[thread];
       fewer_r1[thread] = in_flight[thread] - ((fe_accept[thread] != '0) ? 1 : 0);
@@ -1085,7 +1085,7 @@ module tb_rename;
     end_choice_test("choice in flight");
   endtask
 
-  // Static mode: round-robin, counts not compared
+  // Round-robin choice of static mode
   task automatic test_choice_static(int seed);
     begin_choice_test("choice static", seed);
     mode_static = 1'b1;
