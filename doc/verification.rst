@@ -797,7 +797,7 @@ Row m23 was last run on the tree with replay and shares and was not run again.
 These rows stay outside the CI set, because a row joins it only when its run
 takes under 60 s. On an eight-core machine shared with other builds (load
 average above 20), one row took 180 s to 260 s against the reorder buffer test
-and 660 s to 800 s against the rename cluster test, most of it in the
+and 660 s to 810 s against the rename cluster test, most of it in the
 Verilator builds of the testbench.
 
 Cover points
