@@ -122,8 +122,8 @@ are listed in `dv/tests/known_failures.list` and below.
   draw). m08 (the tie order after thread 2 was chosen) and m34 (a stuck bit of
   the in-flight count that orders the threads for rename) are killed by the
   reference of the thread choice in the rename cluster test, so no row is
-  waived. m30 survives and was proved equivalent by eqy on the tree before
-  replay and shares. The dispatch and commit-recovery rows run outside CI,
+  waived. m30 survives and is proved equivalent by eqy on the current tree.
+  The dispatch and commit-recovery rows run outside CI,
   because each takes minutes against its unit test. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
