@@ -123,8 +123,8 @@ are listed in `dv/tests/known_failures.list` and below.
   the in-flight count that orders the threads for rename) are killed by the
   reference of the thread choice in the rename cluster test, so no row is
   waived. m30 survives and is proved equivalent by eqy on the current tree.
-  The dispatch and commit-recovery rows run outside CI,
-  because each takes minutes against its unit test. See `doc/verification.rst`.
+  The dispatch and commit-recovery rows run outside CI, because each takes
+  minutes against its unit test. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
