@@ -749,7 +749,7 @@ without its ``ysmt_`` prefix.
    m05    rob_commit:130         control  swap      unit:rob           killed
    m06    dispatch:188           control  swap      unit:rename        killed
    m07    rob:249                control  offbyone  unit:rob           killed
-   m08    dispatch:602           control  offbyone  unit:rename        waived
+   m08    dispatch:602           control  offbyone  unit:rename        killed
    m09    recovery:235           control  offbyone  unit:rob           killed
    m10    rob_commit:131         control  drop      unit:rob           killed
    m12    rename:265             control  drop      unit:rename        killed
@@ -771,7 +771,7 @@ without its ``ysmt_`` prefix.
    m31    rob_commit:180         control  invert    unit:rob           killed
    m32    select:58              control  swap      unit:issue_queue   killed
    m33    rob_commit:309         data     offbyone  unit:rob           killed
-   m34    dispatch:592           data     stuck     unit:rename        survived
+   m34    dispatch:592           data     stuck     unit:rename        killed
    =====  =====================  =======  ========  =================  ==========
 
 The draw held 30 rows. The replay and share changes later rewrote the lines
@@ -785,8 +785,9 @@ rename cluster test now checks the ALU port order under a skewed port load
 register unit test was written for m01 to m03, whose top-level test writes
 neither register. Row m30 writes a default that the following lines overwrite
 in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
-eqy. Row m08 is waived with its reason in the table, because the rename
-cluster test has no reference of the thread choice. The reorder buffer rows
+eqy. Row m08 changes the tie order in the cycle after thread 2 was chosen. It
+survived the test of the draw and was waived until the rename cluster test
+had a reference of the thread choice, which now kills it. The reorder buffer rows
 test that was added for m21 stays in the rename cluster test. The verdicts of
 m01 to m30 were first taken before the replay and share changes, on the lines
 as drawn.
@@ -803,11 +804,10 @@ test of the draw, because the reorder buffer test applied no load status. The
 test now marks uncompleted head loads as missed at random and checks that
 ``miss_throttled`` falls exactly 18 cycles after the last cycle with a missed
 head, which is the 16-cycle hold plus the cycle that decides it and the output
-register. That check kills m33. Row m34 survives the rename cluster test in
-both configurations. It changes only the count of micro-ops in flight that
-orders the threads for dispatch, and like m08 it needs a reference of the
-thread choice in that test, which does not exist yet. Row m34 is neither
-killed, proved equivalent nor waived, so ``make mutants`` fails on it.
+register. That check kills m33. Row m34 survived the rename cluster test of
+the draw in both configurations, because it changes only the count of
+micro-ops in flight that orders the threads for dispatch. The reference of the
+thread choice in that test kills it, as it does m08.
 
 With replay and shares on the tree the CI set holds 15 rows.
 ``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` took 1,159 s (19 minutes 20
@@ -817,12 +817,21 @@ the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
 it with the new check. Before the replay and share changes the CI set held 13
 rows and took 1,472 s.
 
-Of the rows outside the CI set, m04, m09, m15, m23, m25, m27 and m30 (reorder
-buffer test) and m06 (rename cluster test) were run again on the tree with
-replay and shares with ``bash scripts/mutants.sh``. All of them were killed
-except m30, which survived as before. Its eqy proof was not run again on that
-tree. Rows m08, m13, m17, m18, m20 and m28 were not run again, so their
-verdicts in the table are those taken before the replay and share changes.
+Every row of ``rtl/ysmt_dispatch.sv`` and ``rtl/ysmt_recovery.sv`` outside the
+CI set was then run again with ``bash scripts/mutants.sh`` on the tree with
+replay, shares and the reference of the thread choice: m04, m09, m15, m25, m27
+and m30 against the reorder buffer test, and m06, m08, m13, m17, m18, m20, m28
+and m34 against the rename cluster test. All of them were killed except m30,
+which survived as before, and ``bash scripts/mutants_prove.sh m30`` proved all
+654 of its eqy partitions equivalent again on this tree. Row m17 is now caught first by the eligibility check
+of the reference, row m18 by the ``OneWinner`` assertion of the dispatch unit.
+Row m23 was last run on the tree with replay and shares and was not run again.
+
+These rows stay outside the CI set, because a row joins it only when its run
+takes under 60 s. On an eight-core machine shared with other builds (load
+average above 20), one row took 180 s to 260 s against the reorder buffer test
+and 660 s to 810 s against the rename cluster test, most of it in the
+Verilator builds of the testbench.
 
 Cover points
 ------------
@@ -868,3 +877,10 @@ the model checks the replayed counts against bounds and never exactly, and it
 knows the replay throttle only when the applied conflicts prove it. The exact
 cycles of the review finding 6 case cannot be forced, so those tests count how
 often a throttled load and another thread's load met two cycles apart.
+
+The reference of the thread choice in the rename cluster test does not model
+the allowances. In the random cases it takes the eligible threads from the
+unit once they meet the conditions it knows, so an allowance that wrongly
+blocks a thread is not caught there. It checks neither the wait of up to three
+cycles after a group was cut short nor the eligibility guess after a whole
+group was taken.
