@@ -9,16 +9,16 @@ cd "$(dirname "$0")/.."
 waivers=(-Wno-UNUSEDPARAM -Wno-SYNCASYNCNET)
 
 files=$(grep -v '^+incdir' rtl/ysmt_engine.f)
-status=0
+mkdir -p build/lint
+names=()
 
+# Start one check with its own log
 run() {
   local name=$1
   shift
   echo "lint: $name"
-  if ! "$@"; then
-    echo "lint: $name FAILED"
-    status=1
-  fi
+  "$@" >"build/lint/${name// /_}.log" 2>&1 &
+  names+=("$name:$!")
 }
 
 for build in full small; do
@@ -42,6 +42,18 @@ done
 run "verilator synthesis harness" verilator --lint-only -Wall "${waivers[@]}" -Irtl \
   --top-module ysmt_syn_iq0_loop rtl/ysmt_pkg.sv rtl/ysmt_select.sv rtl/ysmt_issue_queue.sv \
   syn/ysmt_syn_iq0_loop.sv
+
+# Report the checks in order
+status=0
+for entry in "${names[@]}"; do
+  name=${entry%:*}
+  pid=${entry##*:}
+  result=clean
+  wait "$pid" || result=FAILED
+  cat "build/lint/${name// /_}.log"
+  echo "lint: $name $result"
+  [ $result = clean ] || status=1
+done
 
 if [ $status -ne 0 ]; then
   echo "lint: FAILED"

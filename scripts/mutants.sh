@@ -3,17 +3,17 @@
 #
 # Usage: scripts/mutants.sh [ID ...]
 # MUTANTS_SET=ci runs the rows of the CI set, MUTANTS_SET=all (the default)
-# every row. MUTANTS_JOBS mutants run at a time (half the cores, at most four),
-# MUTANTS_TIMEOUT limits one mutant's test in seconds (1800).
+# every row. MUTANTS_JOBS mutants run at a time (one per core), each building
+# with two jobs, and MUTANTS_TIMEOUT limits one mutant's test in seconds (1800).
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
 
 table=dv/mutants/mutants.tsv
 set_name=${MUTANTS_SET:-all}
-cores=$(nproc 2>/dev/null || echo 2)
-jobs=${MUTANTS_JOBS:-$(((cores + 1) / 2))}
-[ "$jobs" -gt 4 ] && [ -z "${MUTANTS_JOBS:-}" ] && jobs=4
+jobs=${MUTANTS_JOBS:-$YSMT_JOBS}
 limit=${MUTANTS_TIMEOUT:-1800}
 out=build/mutants
 started=$SECONDS
@@ -111,13 +111,13 @@ run_mutant() {
   fi
   diff "$file" "$dir/$file" >"$dir.diff"
 
-  # The mutated design must compile on its own before its test counts
-  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing -I"$dir/rtl" \
+  # The mutated design must compile on its own for its test to count. The check
+  # runs beside the test, and its verdict is taken when both have ended.
+  local lint_pid
+  verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing -I"$dir/rtl" \
     --top-module ysmt_engine $(grep -v '^+incdir' "$dir/rtl/ysmt_engine.f" | sed "s|^|$dir/|") \
-    >"$dir.build.log" 2>&1; then
-    echo "not run: build error, see $dir.build.log" >"$result"
-    return
-  fi
+    >"$dir.build.log" 2>&1 &
+  lint_pid=$!
 
   # Run the named test inside the copy
   case $test in
@@ -125,7 +125,7 @@ run_mutant() {
       # Stop at the first failure the test prints, as the rest cannot undo it
       local unit=${test#unit:} pid deadline finished early=0 build_failed=0
       : >"$dir.log"
-      setsid bash "$dir/dv/unit/$unit/run.sh" >"$dir.log" 2>&1 &
+      YSMT_JOBS=2 setsid bash "$dir/dv/unit/$unit/run.sh" >"$dir.log" 2>&1 &
       pid=$!
       deadline=$((SECONDS + limit))
       status=0
@@ -175,6 +175,11 @@ run_mutant() {
       echo "not run: unknown test $test" >"$result"
       ;;
   esac
+
+  # A build error of the design overrides the test's verdict
+  if ! wait "$lint_pid"; then
+    echo "not run: build error, see $dir.build.log" >"$result"
+  fi
 
   # Keep the copy of a survivor only
   grep -q '^survived' "$result" || rm -rf "$dir"

@@ -7,6 +7,8 @@
 # and test jobs (nproc, at most 8), TEST_TIMEOUT the limit of one test in seconds.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
 
 BUILD=${YSMT_BUILD:-build/top}
 OBJ=$BUILD/obj
@@ -17,9 +19,8 @@ KNOWN=dv/tests/known_failures.list
 FILELIST=rtl/ysmt_engine.f
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 
-cores=$(nproc 2>/dev/null || echo 1)
-[ "$cores" -gt 8 ] && cores=8
-JOBS=${YSMT_JOBS:-$cores}
+JOBS=$YSMT_JOBS
+[ "$JOBS" -gt 8 ] && JOBS=8
 
 log() { echo "[run_top] $*"; }
 
@@ -153,11 +154,12 @@ done
 if ! bash dv/scripts/install_spike.sh >"$LOGS/install_spike.log" 2>&1; then
   log "ERROR: Spike could not be installed, see $LOGS/install_spike.log"
 fi
+programs_pid=""
 if [ -s "$BUILD/programs.list" ]; then
-  log "building $(wc -l <"$BUILD/programs.list") programs, ${#listed[@]} needed"
+  log "building $(wc -l <"$BUILD/programs.list") programs, ${#listed[@]} needed, beside the testbench"
   python3 dv/scripts/build_program.py --list "$BUILD/programs.list" --out "$PROGRAMS" --jobs "$JOBS" \
-    >"$LOGS/programs.log" 2>&1
-  grep -E "ERROR|built" "$LOGS/programs.log" | sed 's/^/[run_top] /'
+    >"$LOGS/programs.log" 2>&1 &
+  programs_pid=$!
 else
   log "all ${#listed[@]} programs up to date"
 fi
@@ -191,7 +193,8 @@ else
     log "building the testbench into $OBJ with $JOBS jobs"
     # shellcheck disable=SC2086
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -CFLAGS -O2 --build-jobs "$JOBS" --top-module ysmt_tb_top -Mdir "$OBJ" \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --build-jobs "$JOBS" --verilate-jobs "$JOBS" \
+      --top-module ysmt_tb_top -Mdir "$OBJ" \
       +incdir+rtl +incdir+dv/tb -f "$FILELIST" $tb_files >"$LOGS/build.log" 2>&1; then
       build_ok=1
     else
@@ -200,6 +203,12 @@ else
       grep -m 10 -E "%Error" "$LOGS/build.log" | sed 's/^/[run_top]   /'
     fi
   fi
+fi
+
+# Wait for the programs
+if [ -n "$programs_pid" ]; then
+  wait "$programs_pid"
+  grep -E "ERROR|built" "$LOGS/programs.log" | sed 's/^/[run_top] /'
 fi
 
 # Run one test and leave its verdict in NAME.result

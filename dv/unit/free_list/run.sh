@@ -2,23 +2,46 @@
 # Build and run the free-list unit test in three configurations
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
 
 out=build/rename/free_list
 mkdir -p "$out"
-small=(+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8)
+small="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8"
+configs=(int fp int_small fp_small)
+declare -A defines=(
+  [int]=""
+  [fp]="+define+TB_FP"
+  [int_small]="$small"
+  [fp_small]="+define+TB_FP $small"
+)
+jobs=$(((YSMT_JOBS + ${#configs[@]} - 1) / ${#configs[@]}))
 status=0
 
-run() {
+build() {
   local name=$1
-  shift
+  # shellcheck disable=SC2086
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -Irtl ${defines[$name]} --top-module tb_free_list -Mdir "$out/$name" -o sim \
+    rtl/ysmt_pkg.sv rtl/ysmt_free_list.sv dv/unit/free_list/tb_free_list.sv \
+    >"$out/$name.build.log" 2>&1
+}
+
+# Build every configuration side by side
+declare -A builds
+for name in "${configs[@]}"; do
   echo "free_list: building $name"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-      -Irtl "$@" --top-module tb_free_list -Mdir "$out/$name" -o sim \
-      rtl/ysmt_pkg.sv rtl/ysmt_free_list.sv dv/unit/free_list/tb_free_list.sv \
-      >"$out/$name.build.log" 2>&1; then
+  build "$name" &
+  builds[$name]=$!
+done
+
+# Run each configuration once its build has ended
+for name in "${configs[@]}"; do
+  if ! wait "${builds[$name]}"; then
     echo "free_list: build of $name FAILED, see $out/$name.build.log"
     status=1
-    return
+    continue
   fi
   echo "free_list: running $name"
   "$out/$name/sim" +verilator+rand+reset+2 | tee "$out/$name.log"
@@ -26,11 +49,6 @@ run() {
     echo "free_list: $name FAILED"
     status=1
   fi
-}
-
-run int
-run fp +define+TB_FP
-run int_small "${small[@]}"
-run fp_small +define+TB_FP "${small[@]}"
+done
 
 exit $status

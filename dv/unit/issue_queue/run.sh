@@ -1,29 +1,31 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # Build and run the issue queue unit test and the cluster test
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=${BUILD_DIR:-$root/build/unit/issue_queue}
+set -uo pipefail
+cd "$(dirname "$0")/../../.."
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
+
+build=${BUILD_DIR:-build/unit/issue_queue}
 threads=${YSMT_NUM_THREADS:-4}
-jobs=${JOBS:-2}
-rtl="$root/rtl/ysmt_pkg.sv $root/rtl/ysmt_select.sv $root/rtl/ysmt_issue_queue.sv"
-cluster="$root/rtl/ysmt_replay.sv $root/rtl/ysmt_wakeup.sv $root/rtl/ysmt_issue_stage.sv $root/rtl/ysmt_schedule.sv"
+jobs=${JOBS:-$(((YSMT_JOBS + 1) / 2))}
+rtl="rtl/ysmt_pkg.sv rtl/ysmt_select.sv rtl/ysmt_issue_queue.sv"
+cluster="rtl/ysmt_replay.sv rtl/ysmt_wakeup.sv rtl/ysmt_issue_stage.sv rtl/ysmt_schedule.sv"
 mkdir -p "$build"
 total_passed=0
 total_failed=0
 
-# Build one testbench, run it and add up its result line
-run_test() {
-  name=$1
-  top=$2
+# Build one testbench
+build_test() {
+  local name=$1 top=$2
   shift 2
-  dir=$build/${name}_t${threads}
-  echo "building $name with $threads threads"
-  if ! verilator --binary --timing --timescale 1ns/1ps --assert -j "$jobs" -Wno-fatal -Wno-lint \
-    -Wno-style -I"$root/rtl" +define+YSMT_NUM_THREADS=$threads --top-module "$top" \
-    --Mdir "$dir" -o tb "$@" > "$dir.build.log" 2>&1; then
-    echo "$name: build failed, see $dir.build.log"
-    total_failed=$((total_failed + 1))
-    return
-  fi
+  verilator --binary --timing --timescale 1ns/1ps --assert -j "$jobs" -Wno-fatal -Wno-lint \
+    -Wno-style -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" -Irtl +define+YSMT_NUM_THREADS="$threads" --top-module "$top" \
+    --Mdir "$build/${name}_t${threads}" -o tb "$@" >"$build/${name}_t${threads}.build.log" 2>&1
+}
+
+# Run one testbench and add up its result line
+run_test() {
+  local name=$1 dir=$build/${name}_t${threads} line
   "$dir/tb" | tee "$dir.log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir.log" | tail -n 1)
   if [ -z "$line" ]; then
@@ -35,8 +37,26 @@ run_test() {
   total_failed=$((total_failed + $(echo "$line" | cut -d' ' -f3)))
 }
 
-run_test issue_queue tb_issue_queue $rtl "$root/dv/unit/issue_queue/tb_issue_queue.sv"
-run_test schedule tb_schedule $rtl $cluster "$root/dv/unit/issue_queue/tb_schedule.sv"
+# Build both testbenches side by side
+declare -A builds
+echo "building issue_queue with $threads threads"
+# shellcheck disable=SC2086
+build_test issue_queue tb_issue_queue $rtl dv/unit/issue_queue/tb_issue_queue.sv &
+builds[issue_queue]=$!
+echo "building schedule with $threads threads"
+# shellcheck disable=SC2086
+build_test schedule tb_schedule $rtl $cluster dv/unit/issue_queue/tb_schedule.sv &
+builds[schedule]=$!
+
+# Run each testbench once its build has ended
+for name in issue_queue schedule; do
+  if ! wait "${builds[$name]}"; then
+    echo "$name: build failed, see $build/${name}_t${threads}.build.log"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+  run_test "$name"
+done
 
 echo "$total_passed passed, $total_failed failed"
 [ "$total_failed" -eq 0 ]

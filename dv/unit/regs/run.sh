@@ -2,23 +2,43 @@
 # Build and run the APB register unit test in the full and the small configuration
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
 
 out=build/unit/regs
 mkdir -p "$out"
-small=(+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8)
+configs=(full small)
+declare -A defines=(
+  [full]=""
+  [small]="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8"
+)
+jobs=$(((YSMT_JOBS + ${#configs[@]} - 1) / ${#configs[@]}))
 passed=0
 failed=0
 
-run() {
-  local name=$1 line
-  shift
+build() {
+  local name=$1
+  # shellcheck disable=SC2086
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -Irtl ${defines[$name]} --top-module tb_regs -Mdir "$out/$name" -o sim \
+    rtl/ysmt_pkg.sv rtl/ysmt_regs.sv dv/unit/regs/tb_regs.sv >"$out/$name.build.log" 2>&1
+}
+
+# Build both configurations side by side
+declare -A builds
+for name in "${configs[@]}"; do
   echo "regs: building $name"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-    -Irtl "$@" --top-module tb_regs -Mdir "$out/$name" -o sim \
-    rtl/ysmt_pkg.sv rtl/ysmt_regs.sv dv/unit/regs/tb_regs.sv >"$out/$name.build.log" 2>&1; then
+  build "$name" &
+  builds[$name]=$!
+done
+
+# Run each configuration once its build has ended
+for name in "${configs[@]}"; do
+  if ! wait "${builds[$name]}"; then
     echo "regs: build of $name FAILED, see $out/$name.build.log"
     failed=$((failed + 1))
-    return
+    continue
   fi
   echo "regs: running $name"
   "$out/$name/sim" | tee "$out/$name.log"
@@ -26,15 +46,12 @@ run() {
   if [ -z "$line" ]; then
     echo "regs: $name ended without a result"
     failed=$((failed + 1))
-    return
+    continue
   fi
   passed=$((passed + ${line%% *}))
   line=${line#*, }
   failed=$((failed + ${line%% *}))
-}
-
-run full
-run small "${small[@]}"
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -2,25 +2,45 @@
 # Build and run the rename cluster test in the full and the small configuration
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
 
 out=build/rename/cluster
 mkdir -p "$out"
-small=(+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8)
+configs=(full small)
+declare -A defines=(
+  [full]=""
+  [small]="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8"
+)
 files=(rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_free_list.sv rtl/ysmt_busy_table.sv
   rtl/ysmt_map_table.sv rtl/ysmt_checkpoint.sv rtl/ysmt_partition.sv rtl/ysmt_dispatch.sv rtl/ysmt_rename.sv
   rtl/ysmt_rename_dispatch.sv dv/unit/rename/tb_rename.sv)
+jobs=$(((YSMT_JOBS + ${#configs[@]} - 1) / ${#configs[@]}))
 status=0
 
-run() {
+build() {
   local name=$1
-  shift
+  # shellcheck disable=SC2086
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -Irtl ${defines[$name]} --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
+    >"$out/$name.build.log" 2>&1
+}
+
+# Build both configurations side by side
+declare -A builds
+for name in "${configs[@]}"; do
   echo "rename: building $name"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-      -Irtl "$@" --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
-      >"$out/$name.build.log" 2>&1; then
+  build "$name" &
+  builds[$name]=$!
+done
+
+# Run each configuration once its build has ended
+for name in "${configs[@]}"; do
+  if ! wait "${builds[$name]}"; then
     echo "rename: build of $name FAILED, see $out/$name.build.log"
     status=1
-    return
+    continue
   fi
   echo "rename: running $name"
   "$out/$name/sim" +verilator+rand+reset+2 | tee "$out/$name.log"
@@ -28,9 +48,6 @@ run() {
     echo "rename: $name FAILED"
     status=1
   fi
-}
-
-run full
-run small "${small[@]}"
+done
 
 exit $status

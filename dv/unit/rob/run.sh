@@ -1,12 +1,17 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # Build and run the reorder buffer unit test on its named seeds
+set -uo pipefail
 cd "$(dirname "$0")/../../.." || exit 1
+# shellcheck source=scripts/build_env.sh
+source scripts/build_env.sh
+
 BUILD=${BUILD:-build/commit/rob_unit}
 DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
 echo "rob unit: building in $BUILD"
 # shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $DEFINES \
+if ! verilator --binary --timing --assert -j "$YSMT_JOBS" -Wno-fatal -Wno-lint -Wno-style $DEFINES \
+  -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
   -Irtl --top-module tb_rob -Mdir "$BUILD" -o tb_rob \
   rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_rob.sv rtl/ysmt_rob_commit.sv \
   rtl/ysmt_recovery.sv rtl/ysmt_retire.sv rtl/ysmt_commit_recovery.sv \
@@ -16,11 +21,12 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $
   exit 1
 fi
 
-# Run every test and count it once
-passed=0
-failed=0
-for run in steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67 \
-  static:79 headrace:83 headrace:89; do
+runs=(steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67
+  static:79 headrace:83 headrace:89)
+
+# Test, mode and log of one run
+decode() {
+  local run=$1
   test=${run%%:*}
   seed=${run##*:}
   mode=
@@ -28,9 +34,28 @@ for run in steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pres
     test=control
     mode=+static=1
   fi
-  log="$BUILD/$test$mode.log"
+  log="$BUILD/${test}${mode:+_static}_s$seed.log"
+}
+
+# Start the runs, YSMT_JOBS at a time
+declare -a pids
+for index in "${!runs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$YSMT_JOBS" ]; do
+    wait -n
+  done
+  decode "${runs[$index]}"
   echo "rob unit: running $test $mode seed $seed"
-  "$BUILD/tb_rob" +test="$test" +seed="$seed" $mode "$@" >"$log" 2>&1
+  # shellcheck disable=SC2086
+  "$BUILD/tb_rob" +test="$test" +seed="$seed" $mode "$@" >"$log" 2>&1 &
+  pids[$index]=$!
+done
+
+# Count every run once, in list order
+passed=0
+failed=0
+for index in "${!runs[@]}"; do
+  wait "${pids[$index]}"
+  decode "${runs[$index]}"
   grep -E "tb_rob: (cycle|reset|[0-9]+ checks)|FAIL|Assertion|assertion|%Error" "$log" | head -20
   if grep -q "^1 passed, 0 failed$" "$log" && ! grep -q -E "assertion|%Error" "$log"; then
     passed=$((passed + 1))

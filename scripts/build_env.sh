@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# Shared settings of the Verilator builds
+#
+# Sourced by the build scripts from the root of the tree they build. A tree
+# copied by scripts/mutants.sh keeps the cache folder of the tree it came from.
+
+# Parallel jobs, every core unless YSMT_JOBS is set
+if [ -z "${YSMT_JOBS:-}" ]; then
+  YSMT_JOBS=$(nproc 2>/dev/null || echo 2)
+fi
+export YSMT_JOBS
+
+# Unit models build without optimization. Their runs take seconds, while an
+# optimized build of the same C++ takes minutes.
+export YSMT_UNIT_OPT=${YSMT_UNIT_OPT:--O0}
+
+# Compiler cache for the C++ that Verilator writes, when ccache is installed
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1
+  # Verilator writes its headers just before make reads them, so their age says nothing
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
+fi
