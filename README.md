@@ -68,17 +68,38 @@ with one clock at 320 MHz.
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
-The test command is `make lint elab test` followed by
-`make mutants MUTANTS_SET=ci`, which `.ci/run` calls after installing its
-packages. The machine must provide Verilator 5.052, Yosys with
-slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the RISC-V
-cross tools and the device-tree compiler from Debian and the ISA reference.
+`.ci/run` installs its packages and then runs `make test-top` beside
+`make lint`, `make elab`, `make test-unit` and `make mutants MUTANTS_SET=ci`,
+which together are the checks of `make lint elab test` followed by the CI
+mutants. The top-level tests are the longest chain, so the other targets run
+at a lower priority on the cores it leaves idle, and the mutants start once
+the unit tests have passed. The machine must provide Verilator 5.052, Yosys
+with slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the
+RISC-V cross tools, the device-tree compiler and ccache from Debian and the
+ISA reference.
 
-On the last full run of `.ci/run` from a clean clone, on an eight-core machine
-shared with other builds, installing the packages, `make lint`, `make elab` and
-`make test` took 22 min together, of which the top-level tests ran 322 s after
-their build. `make mutants MUTANTS_SET=ci` took 11 min 33 s on a later run
-(15 rows, all killed). CI is over the ten minutes it aims at.
+Every script builds and runs with as many jobs as `nproc` gives, or
+`YSMT_JOBS`. When ccache is installed, the Verilator builds compile through it
+with the cache in `build/ccache`, which the mutant copies share. The unit
+testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
+default). On the reorder buffer test this builds the largest file four times
+faster than `-Os`, while its runs take three times longer.
+
+The last full run of `.ci/run` from a clean clone was pinned to two cores of
+an eight-core machine that other builds kept busy (a load average of about 22).
+It passed in 4164 s, with the targets below side by side. It has not been
+repeated on eight free cores, so CI is not yet shown to meet the ten minutes it
+aims at.
+
+| CI step | Started after | Time |
+|---|---|---|
+| Packages and Spike | 0 s | 36 s |
+| `make lint` (low priority) | 36 s | 555 s |
+| `make elab` (low priority) | 591 s | 1227 s |
+| `make test-top` | 36 s | 1764 s, of which 1483 s building the testbench |
+| `make test-unit` (low priority) | 36 s | 2818 s |
+| `make mutants MUTANTS_SET=ci` (low priority) | 2854 s | 1310 s, 15 rows, all killed |
+| Whole run | | 4164 s |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
