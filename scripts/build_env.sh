@@ -10,8 +10,8 @@ if [ -z "${YSMT_JOBS:-}" ]; then
 fi
 export YSMT_JOBS
 
-# Unit models build without optimization. Their runs take seconds, while an
-# optimized build of the same C++ takes minutes.
+# Unit models build without optimization, because at -Os their C++ takes
+# about four times longer to compile
 export YSMT_UNIT_OPT=${YSMT_UNIT_OPT:--O0}
 
 # Compiler cache for the C++ that Verilator writes, when ccache is installed
