@@ -655,10 +655,11 @@ each with the test that must catch it. You run every row with::
    make mutants
 
 and the rows of the CI set with ``make mutants MUTANTS_SET=ci``, which
-``.ci/run`` calls after ``make test``. ``scripts/mutants.sh`` copies ``rtl``,
+``.ci/run`` starts once the unit tests have passed. ``scripts/mutants.sh`` copies ``rtl``,
 ``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces the
 line there and runs the row's test in the copy, so the product files are never
-changed. ``MUTANTS_JOBS`` sets the mutants run at a time (2) and
+changed. ``MUTANTS_JOBS`` sets the mutants run at a time (one per core, each
+building with two jobs) and
 ``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
 rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
 

@@ -68,10 +68,11 @@ with one clock at 320 MHz.
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
-`.ci/run` installs its packages and then runs `make test-top` beside
-`make lint`, `make elab`, `make test-unit` and `make mutants MUTANTS_SET=ci`,
-which together are the checks of `make lint elab test` followed by the CI
-mutants. The top-level tests are the longest chain, so the other targets run
+The test command is `make lint elab test` followed by
+`make mutants MUTANTS_SET=ci`. `.ci/run` installs its packages and then runs
+these targets side by side, with `make test` as its two parts: `make test-top`
+beside `make lint`, `make elab`, `make test-unit` and
+`make mutants MUTANTS_SET=ci`. The top-level tests are the longest chain, so the other targets run
 at a lower priority on the cores it leaves idle, and the mutants start once
 the unit tests have passed. The machine must provide Verilator 5.052, Yosys
 with slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the
