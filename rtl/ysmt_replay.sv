@@ -36,6 +36,8 @@ module ysmt_replay
   localparam int unsigned PortCountW = $clog2(NumIssuePorts + 2);
   localparam logic [LevelW-1:0] LevelMax = '1;
   localparam logic [IssueCountW-1:0] IssueCountMax = '1;
+  localparam int unsigned MarginW = PortCountW + 2;
+  localparam int unsigned MarginMax = 2 ** (MarginW - 1) - 1;
 
   typedef struct packed {
     logic     presented;
@@ -159,26 +161,74 @@ module ysmt_replay
     end
   end
 
-  // Decay the replay level by one for every REPLAY_DECAY issues
+  // Take the margins of the decay step and the throttle from registers
+  // The port counts settle late, after the flush and cancel checks of the issue
+  // registers, so only a compare of each count with a small margin follows them.
+  typedef logic signed [MarginW-1:0] margin_t;
+  typedef logic signed [IssueCountW+1:0] issue_diff_t;
+  typedef logic signed [LevelW+1:0] level_diff_t;
+
+  logic [IssueCountW-1:0] decay;
+  margin_t [NumThreads-1:0] step_margin;
+  margin_t [NumThreads-1:0] keep_margin;
+  margin_t [NumThreads-1:0] down_margin;
+  logic [NumThreads-1:0][LevelW-1:0] level_down;
+  logic threshold_max;
+
+  function automatic margin_t clamp_margin(logic signed [LevelW+2:0] difference);
+    margin_t margin;
+    if (difference < 0) begin
+      margin = -margin_t'(1);
+    end else if (difference > $signed((LevelW + 3)'(MarginMax))) begin
+      margin = margin_t'(MarginMax);
+    end else begin
+      margin = margin_t'(difference);
+    end
+    return margin;
+  endfunction
+
+  assign decay = (replay_decay_i == '0) ? IssueCountW'(1) : IssueCountW'(replay_decay_i);
+  assign threshold_max = replay_threshold_i == LevelMax;
+
   always_comb begin
-    logic [IssueCountW-1:0] decay;
-    decay = (replay_decay_i == '0) ? IssueCountW'(1) : IssueCountW'(replay_decay_i);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      issue_diff_t issue_diff;
+      level_diff_t keep_diff;
+      level_diff_t down_diff;
+      level_down[thread] = (level_q[thread] != '0) ? level_q[thread] - 1'b1 : level_q[thread];
+
+      // A step needs more than decay - count - 1 issues
+      issue_diff = issue_diff_t'(decay) - issue_diff_t'(issue_count_q[thread]) - issue_diff_t'(1);
+      step_margin[thread] = clamp_margin((LevelW + 3)'(issue_diff));
+
+      // The level passes the threshold with more than threshold - level replays
+      keep_diff = level_diff_t'(replay_threshold_i) - level_diff_t'(level_q[thread]);
+      down_diff = level_diff_t'(replay_threshold_i) - level_diff_t'(level_down[thread]);
+      keep_margin[thread] = clamp_margin((LevelW + 3)'(keep_diff));
+      down_margin[thread] = clamp_margin((LevelW + 3)'(down_diff));
+    end
+  end
+
+  // Step the issue counter and the level with this cycle's counts
+  always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       logic [IssueCountW:0] issue_sum;
       logic [LevelW:0] level_sum;
-      logic [LevelW-1:0] level_base;
       logic step;
+      step = margin_t'(issues_now[thread]) > step_margin[thread];
       issue_sum = (IssueCountW + 1)'(issue_count_q[thread]) + (IssueCountW + 1)'(issues_now[thread]);
       if (issue_sum > (IssueCountW + 1)'(IssueCountMax)) begin
         issue_sum = (IssueCountW + 1)'(IssueCountMax);
       end
-      step = issue_sum >= (IssueCountW + 1)'(decay);
       issue_count_d[thread] = step ? IssueCountW'(issue_sum - (IssueCountW + 1)'(decay))
                                    : IssueCountW'(issue_sum);
-      level_base = (step && level_q[thread] != '0) ? level_q[thread] - 1'b1 : level_q[thread];
-      level_sum = (LevelW + 1)'(level_base) + (LevelW + 1)'(replays_now[thread]);
+      level_sum = (LevelW + 1)'(step ? level_down[thread] : level_q[thread]) +
+          (LevelW + 1)'(replays_now[thread]);
       level_d[thread] = level_sum[LevelW] ? LevelMax : level_sum[LevelW-1:0];
-      throttled_d[thread] = level_d[thread] > replay_threshold_i;
+
+      // A saturated level equals the largest threshold and is not above it
+      throttled_d[thread] = !threshold_max && margin_t'(replays_now[thread]) >
+          (step ? down_margin[thread] : keep_margin[thread]);
     end
   end
 
