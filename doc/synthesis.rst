@@ -173,6 +173,74 @@ index and kind, 37 bits) are written only at dispatch, one entry per bank, and
 read by commit and the walk-back. They could move to two 1R1W RAMs per bank,
 but the registered read would add a cycle to commit and to the walk-back.
 
+Cluster runs
+------------
+
+You can run the engine flow on one cluster by naming it in ``SYNTH_TOP``, for
+example ``SYNTH_TOP=ysmt_schedule bash syn/synth_engine.sh``. The report is
+written to ``build/syn/engine_<top>/report.txt`` and has the same sections as
+the engine report. The cluster inputs get the 625 ps budget of the engine
+inputs, so a path from a cluster input is only as real as that budget.
+
+.. table:: Cluster runs, ``SYNTH_TOP=<cluster> bash syn/synth_engine.sh``
+
+   ========================  ======  ============  ============================================  =========  =======
+   Cluster                   Run     Reg to reg    Worst register path                           All paths  Cells
+   ========================  ======  ============  ============================================  =========  =======
+   ``ysmt_schedule``         Before  -308 ps       ``u_replay/apply_q`` to                       -717 ps    171,565
+                                                   ``u_replay/throttled_q``
+   ``ysmt_schedule``         After   Not finished
+   ``ysmt_rename_dispatch``  Before  232 ps        ``u_partition/r2_thread_q`` to                -264 ps    276,532
+                                                   ``u_dispatch/rotate_q``
+   ========================  ======  ============  ============================================  =========  =======
+
+The "Before" runs were made on the design with selective replay and the shares.
+In the schedule cluster every failing endpoint was a replay counter
+(``throttled_q`` and ``level_q``). The path ran from the applied load status
+through its flush check, the cancel check of the issue registers and the count
+of dropped micro-ops, and then through the 16-bit level update and the compare
+with ``REPLAY_THRESHOLD``. The replay unit now compares the counts of the cycle
+with margins taken from registers (architecture chapter, timing table). The
+rename cluster was not changed, because no register path in it misses or has
+less than 150 ps of slack.
+
+The worst paths from inputs, and where the engine drives those inputs, are
+listed below. A flop output reaches the cluster well before 625 ps, so its
+budget is pessimistic. An output of combinational logic can arrive later.
+
+.. table:: Cluster inputs with the worst paths
+
+   ========================  ===================  ================  ==================================  ====================
+   Cluster                   Input                Slack             Driven in the engine by             Budget
+   ========================  ===================  ================  ==================================  ====================
+   ``ysmt_schedule``         ``flush_i``          -717 ps           ``flush_q`` of the recovery unit,   Pessimistic
+                                                                    a flop
+   ``ysmt_rename_dispatch``  ``mode_static_i``    -264 ps           ``mode_static_q`` of the            Pessimistic
+                                                                    registers, a flop
+   \                         ``queue_count_i``    -243 ps           ``thread_count_q`` of the issue     Pessimistic
+                                                                    queues, flops
+   \                         ``shares_i``         -89 ps            ``shares_q`` of the registers,      Pessimistic
+                                                                    flops
+   \                         ``rob_tail_room_i``  71 ps             Two-bit difference of the           Pessimistic
+                                                                    ``tail_q`` flops of the ROB
+   \                         ``fe_group_i``       78 ps             Engine input from the front end     Set by the front end
+   \                         ``thread_state_i``   90 ps             ``state_q`` of the recovery unit,   Pessimistic
+                                                                    a flop
+   \                         ``rob_count_i``      125 ps            Difference of the ``tail_q`` and    Pessimistic
+                                                                    ``head_q`` flops of the ROB
+   \                         ``wakeup_i``         1248 ps, to       ALU buses straight from the         Too short
+                                                  ``dispatch_o``    selects of the schedule cluster
+   ========================  ===================  ================  ==================================  ====================
+
+The worst path of each of these rename inputs ends on ``rotate_q`` of the
+thread choice. Apart from ``fe_group_i``, which the front end drives, each input
+leaves a flop or a short difference of flops in another unit and arrives well
+before 625 ps. The ALU wakeup buses are the exception. They leave the selects
+of the schedule cluster at up to 1372 ps (its worst register-to-output
+arrival), about 750 ps after the budget, pass the busy-table bypass of R2 in
+627 ps and return to the queues as ``dispatch_o``. That path crosses both
+clusters and is timed only by the engine run.
+
 Unit runs
 ---------
 
