@@ -115,7 +115,8 @@ are listed in `dv/tests/known_failures.list` and below.
   register-to-register slack of -2035 ps before placement, on the path from the
   reorder-buffer head through commit and recovery to the row release
   (doc/synthesis.rst). That run was made before selective replay and shares
-  were merged and has not been repeated. The design has not been laid out.
+  were merged and has not been repeated. The rename and schedule clusters were
+  run on their own since (doc/synthesis.rst). The design has not been laid out.
 - The coverage and formal targets do not exist yet.
 - Mutants: the table holds 30 rows (26 of the first draw, whose other four
   lines were rewritten by the replay and share changes, and four of a second
