@@ -189,7 +189,8 @@ inputs, so a path from a cluster input is only as real as that budget.
    ========================  ======  ============  ============================================  =========  =======
    ``ysmt_schedule``         Before  -308 ps       ``u_replay/apply_q`` to                       -717 ps    171,565
                                                    ``u_replay/throttled_q``
-   ``ysmt_schedule``         After   Not finished
+   ``ysmt_schedule``         After   766 ps        ``u_replay/apply_q`` to                       310 ps     172,499
+                                                   ``u_replay/issue_count_q``
    ``ysmt_rename_dispatch``  Before  232 ps        ``u_partition/r2_thread_q`` to                -264 ps    276,532
                                                    ``u_dispatch/rotate_q``
    ========================  ======  ============  ============================================  =========  =======
@@ -200,9 +201,11 @@ In the schedule cluster every failing endpoint was a replay counter
 through its flush check, the cancel check of the issue registers and the count
 of dropped micro-ops, and then through the 16-bit level update and the compare
 with ``REPLAY_THRESHOLD``. The replay unit now compares the counts of the cycle
-with margins taken from registers (architecture chapter, timing table). The
-rename cluster was not changed, because no register path in it misses or has
-less than 150 ps of slack.
+with margins taken from registers (architecture chapter, timing table). After
+the change the schedule cluster meets the clock on every path, with 310 ps of
+slack from ``flush_i`` and 766 ps from register to register, and the replay
+unit grows from 2,638 to 3,694 cells. The rename cluster was not changed,
+because no register path in it misses or has less than 150 ps of slack.
 
 The worst paths from inputs, and where the engine drives those inputs, are
 listed below. A flop output reaches the cluster well before 625 ps, so its
@@ -213,8 +216,8 @@ budget is pessimistic. An output of combinational logic can arrive later.
    ========================  ===================  ================  ==================================  ====================
    Cluster                   Input                Slack             Driven in the engine by             Budget
    ========================  ===================  ================  ==================================  ====================
-   ``ysmt_schedule``         ``flush_i``          -717 ps           ``flush_q`` of the recovery unit,   Pessimistic
-                                                                    a flop
+   ``ysmt_schedule``         ``flush_i``          -717 ps before,   ``flush_q`` of the recovery unit,   Pessimistic
+                                                  310 ps after      a flop
    ``ysmt_rename_dispatch``  ``mode_static_i``    -264 ps           ``mode_static_q`` of the            Pessimistic
                                                                     registers, a flop
    \                         ``queue_count_i``    -243 ps           ``thread_count_q`` of the issue     Pessimistic
