@@ -203,6 +203,13 @@ with their reason.
                            truncation
    ``ysmt_rob``            The head rows of every thread are   Takes the ring look-up off the start of the
                            registers                           commit choice.
+   ``ysmt_replay``         The decay step and the throttle     The counts settle only after the flush and cancel
+                           compare the issue and replay        checks of the issue registers. With the 16-bit
+                           counts of the cycle with margins    level update and the threshold compare behind
+                           computed from registers (threshold  them, the throttle missed by 308 ps in the
+                           and decay less the level and the    schedule cluster run. The register paths of the
+                           issue counter)                      cluster now have 766 ps or more. The function and
+                                                               the cycle timing are unchanged.
    ======================  ==================================  ==================================================
 
 .. table:: Timing exceptions
