@@ -824,8 +824,12 @@ replay, shares and the reference of the thread choice: m04, m09, m15, m25, m27
 and m30 against the reorder buffer test, and m06, m08, m13, m17, m18, m20, m28
 and m34 against the rename cluster test. All of them were killed except m30,
 which survived as before, and ``bash scripts/mutants_prove.sh m30`` proved all
-654 of its eqy partitions equivalent again on this tree. Row m17 is now caught first by the eligibility check
-of the reference, row m18 by the ``OneWinner`` assertion of the dispatch unit.
+654 of its eqy partitions equivalent again on this tree. Row m17 is now caught
+first by the eligibility check of the reference, row m18 by the ``OneWinner``
+assertion of the dispatch unit. After the timing changes of the commit cluster
+(architecture chapter, timing table), m04, m07, m09, m15, m25 and m27 were
+killed again by ``bash scripts/mutants.sh`` and ``bash scripts/mutants_prove.sh
+m30`` proved all 668 partitions of m30 equivalent.
 Row m23 was last run on the tree with replay and shares and was not run again.
 
 These rows stay outside the CI set, because a row joins it only when its run
