@@ -581,6 +581,13 @@ youngest, so it takes ceil(K/4) cycles.
    ================================  ==========================================================
    Event                             Change of ``status_o[T]``
    ================================  ==========================================================
+   Group of n micro-ops taken in R1  ``rob_count`` is n higher from R1+2, after the dispatch
+                                     at the end of R2. The destinations of the group count
+                                     in ``int_regs`` and ``fp_regs`` from R1+1, because
+                                     their registers leave the free list in R1
+   Flush of T in R2 of its group     The group is squashed and never counts in ``rob_count``.
+                                     Its destinations leave ``int_regs`` and ``fp_regs``
+                                     from F+1
    Commit of n entries in C          ``rob_count`` is n lower from C, two cycles before the
                                      group appears on the retire port. The previous
                                      registers of the committed destinations leave

@@ -107,8 +107,7 @@ cycle of a killed micro-op illegal, as the specification requires.
                         in flight, retired and issued counts equal the model's. A drained thread
                         holds no queue entries and no registers. ``rob_count``, ``int_regs``,
                         ``fp_regs``, ``retired`` and ``issued`` of every thread are predicted
-                        and compared in every cycle, as described below (the first three fail
-                        a test only with ``+tlm_status_counts``)
+                        and compared in every cycle, as described below
    Replay               Only a load whose ``LoadConflict`` was applied is presented again, from
                         S+7, and any other second presentation fails, with its own message when
                         the micro-op lies outside the cones of the loads that missed or
@@ -167,53 +166,54 @@ Status timing
 The model predicts ``rob_count``, the register counts, ``retired`` and
 ``issued`` of every thread from the ports alone, with the delays of the status
 timing table in the interface, and compares them in every cycle of every test.
-A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch at the end of R2,
-unless a flush of the thread in R2 squashes it. A commit shows on the retire
-port one cycle after it has left ``rob_count``, so the status of cycle Y is
-compared in Y+1, when the retire port of Y+1 is known. ``retired`` must count
-every retire slot without ``trap`` from the next cycle, and ``issued`` every
-issue port presentation from the next cycle.
+Every difference fails the test.
+
+A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch
+at the end of R2, and its destinations in ``int_regs`` and ``fp_regs`` from
+R1+1. A flush of the thread in R2 squashes the group, so it never enters
+``rob_count`` and its destinations leave the register counts from F+1. A
+commit in C leaves ``rob_count`` in C but shows on the retire port only in C+2,
+so the ``rob_count`` of cycle Y is compared in Y+2, when every commit up to Y
+is known. The destinations of the micro-ops on the retire port leave the
+register counts in the same cycle (C+2). ``retired`` must count every retire
+slot without ``trap`` from the next cycle, and ``issued`` every issue port
+presentation from the next cycle.
 
 K is taken as the entries of the thread from the flush boundary to its last
-dispatched micro-op. The ports show neither whether a mispredicted branch
-holds a checkpoint nor which thread the walker serves, so the model checks
-the killed entries as follows:
+dispatched micro-op. The ports do not show whether a mispredicted branch holds
+a checkpoint, so the model learns the kind of recovery from the cycle in which
+the K entries leave ``rob_count``:
 
-* A full flush must keep its K entries in ``rob_count`` up to and including
-  F+ceil(K/4), and they must all leave in one cycle.
-* A mispredict flush is accepted as a restore when its K entries leave exactly
-  in F+1, and otherwise it is checked as a walk-back.
-* D is bounded from above by the cycles, counted from F, in which another
-  thread had killed entries still in ``rob_count`` or had flushed in the two
-  cycles before. The entries must have left by F+1+ceil(K/4) plus that bound.
-* A second flush of a thread before its killed entries have left adds its
-  entries to them, and the earliest cycle is counted from the first flush.
+* A mispredict flush whose entries leave exactly in F+1 is a restore. Its
+  destinations must then leave the register counts exactly in F+2.
+* Any other departure is a walk-back, which must come no earlier than
+  F+1+ceil(K/4). The walker delay D is derived from the departure cycle L as
+  L-F-1-ceil(K/4), so the walk-back stepped in the ceil(K/4) cycles before L.
+  The destinations of each step of four, counted from the youngest killed
+  entry, must leave the register counts exactly two cycles after the step.
+* Every cycle of D must be a step of another thread's walk-back, as derived in
+  the same way, and no two threads may be walked back in the same cycle. D is
+  therefore checked exactly whenever the other walk-backs are.
+* While the entries stay, D is bounded from above by the cycles, counted from
+  F, in which another thread had killed entries still in ``rob_count`` or had
+  flushed in the two cycles before. The test fails when the entries are still
+  counted after F+1+ceil(K/4) plus that bound.
+* A second flush of a thread before its killed entries have left moves the
+  walk-back. The specification does not give the steps of a moved walk-back,
+  so only its bounds are checked: all entries leave in one cycle, no earlier
+  than F+1+ceil(K/4) counted from the first flush with the entries of both.
+  Its cycles count as walker cycles of that thread, without being exact.
 
-The checkpoint of a branch and the exact value of D are therefore not checked.
-
-The model counts the destinations of a group in ``int_regs`` and ``fp_regs``
-from R1+2, as for ``rob_count``. The specification does not give this delay,
-and the engine counts them earlier, so the register comparison still differs
-from the first group on and needs the delay from the specification. The
-destinations of the micro-ops on the retire port leave them in the same
-cycle (C+2). They are compared exactly in every cycle, except while the
-destinations of killed entries are being freed. From F+2 until the cycle after
-the killed entries have left ``rob_count``, the count must lie between the
-value with and without those destinations, because the walker frees them step
-by step and the model does not know its steps. From then on the comparison is
-exact again, so a restore must free them all in F+2.
-
-A difference in ``retired`` or ``issued`` fails the test. A difference in
-``rob_count``, ``int_regs`` or ``fp_regs`` fails it only when you give
-``+tlm_status_counts``, and is otherwise counted and the first five are
-printed. The reason is that the engine lowers ``rob_count`` in the commit
-cycle C, two cycles before the group appears on the retire port, where the
-specification gives C+1. This differs in about one comparison in ten and
-would fail every test until the engine or the specification is changed.
+Until the departure is known, the register counts are compared against a
+range, because the killed destinations may have left in any number from F+2
+on. The model keeps the counts of every cycle and compares them exactly once
+the entries have left, from F+1 up to the cycle before, for a restore and for
+a walk-back that was not moved.
 
 The summary line ``TLM status timing`` gives the number of ``rob_count`` and
-register count comparisons, the differences, the flushes whose entries left
-in F+1, the walk-backs and the mean and largest delay beyond F+1+ceil(K/4).
+register count comparisons, the register counts compared again after a flush,
+the differences, the flushes whose entries left in F+1, the walk-backs, the
+moved walk-backs and the mean and largest walker delay D.
 
 Running the tests
 -----------------

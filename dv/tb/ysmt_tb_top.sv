@@ -80,6 +80,7 @@ module ysmt_tb_top;
   logic           [    NumThreads-1:0]            stop;
   int unsigned                                    compare_errors;
   int unsigned                                    tlm_errors;
+  int unsigned                                    tlm_status_errors;
   int unsigned                                    measure_errors;
   logic           [    NumThreads-1:0]            drained;
   int unsigned                                    share_errors;
@@ -253,6 +254,7 @@ module ysmt_tb_top;
       .trap_vector_i (trap_vector),
       .status_i      (status),
       .error_count_o (tlm_errors),
+      .status_error_count_o(tlm_status_errors),
       .drained_o     (drained)
   );
 
@@ -887,11 +889,16 @@ module ysmt_tb_top;
     replay_end_checks();
     check_control_end();
     $display(
-        "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d compare errors, %0d testbench errors, %0d measurement errors, %0d share errors",
-        test_name, cycle, retired_slots, tlm_errors, compare_errors, tb_errors, measure_errors,
-        share_errors);
-    pass = (reason == "") && tlm_errors == 0 && compare_errors == 0 && tb_errors == 0 &&
-        measure_errors == 0 && share_errors == 0;
+        "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d status count errors, %0d compare errors, %0d testbench errors, %0d measurement errors, %0d share errors",
+        test_name, cycle, retired_slots, tlm_errors, tlm_status_errors, compare_errors, tb_errors,
+        measure_errors, share_errors);
+    pass = (reason == "") && tlm_errors == 0 && tlm_status_errors == 0 && compare_errors == 0 &&
+        tb_errors == 0 && measure_errors == 0 && share_errors == 0;
+
+    // Status count differences do not stop a test, so name them when nothing else failed
+    if (reason == "" && !pass && tlm_errors == 0 && compare_errors == 0 && tb_errors == 0 &&
+        measure_errors == 0 && share_errors == 0)
+      reason = "status counts";
     if (pass) $display("PASS %s", test_name);
     else $display("FAIL %s%s", test_name, (reason == "") ? "" : {" (", reason, ")"});
     $finish;

@@ -33,6 +33,7 @@ module ysmt_tlm
     input thread_status_t [NumThreads-1:0] status_i,
 
     output int unsigned                  error_count_o,
+    output int unsigned                  status_error_count_o,
     output logic        [NumThreads-1:0] drained_o
 );
 
@@ -175,6 +176,7 @@ module ysmt_tlm
   xlen_t    [NumRetireSlots-1:0] rf_data_prev;
 
   assign error_count_o = errors;
+  assign status_error_count_o = int'(status_count_differences);
 
   // Report one mismatch
   function automatic void fail(string message);
@@ -1906,65 +1908,81 @@ module ysmt_tlm
 
   // Status timing check
   //
-  // Every count of status_o[T] is predicted from the ports with the delays of the
-  // interface and compared in every cycle. rob_count needs the retire port of the
-  // next cycle, because a commit in C leaves rob_count in C+1 but shows on the
-  // retire port in C+2, so status_o of cycle Y is compared in Y+1.
+  // rob_count of cycle Y is compared in Y+2, the first cycle in which the retire
+  // port has shown every commit up to Y. The register counts are compared in
+  // their own cycle and checked again, cycle by cycle, once the departure of
+  // killed entries has shown whether the flush restored or walked back.
   //
-  // The ports show neither the checkpoint of a mispredicted branch nor the
-  // walker. A mispredict flush is therefore accepted either as a restore, with
-  // its killed entries leaving exactly in F+1, or as a walk-back. A walk-back
-  // must keep its killed entries until F+1+ceil(K/4) and drop them together no
-  // later than F+1+ceil(K/4)+D, where D is bounded by the cycles in which
-  // another thread had a walk-back outstanding.
-  typedef struct {
-    int unsigned entries;
-    longint      flush;
-    bit          mispredict;
-  } status_kill_t;
+  // The ports do not show whether a mispredicted branch holds a checkpoint, so a
+  // single mispredict flush whose killed entries leave exactly in F+1 is taken
+  // as a restore and any other flush as a walk-back. The walker delay D of a
+  // walk-back is derived from the cycle in which its entries leave, and every
+  // cycle of D must be one in which the walker serves another thread.
+  localparam int unsigned StatusRing = 4;
+  localparam int unsigned KillSlots = 8;
+  localparam int unsigned MaxWalkSteps = RobEntries / 4;
+  localparam int unsigned HistoryDepth = 2048;
+  localparam int unsigned WalkerDepth = 4096;
 
-  typedef struct {
-    int unsigned entries;
-    longint      first_flush;
-    longint      restore_cycle;
-    longint      earliest;
-    longint      other_walks;
-  } status_walk_t;
+  bit                              status_primed         [StatusRing];
+  longint                          status_ring_cycle     [StatusRing];
+  thread_status_t [NumThreads-1:0] status_ring           [StatusRing];
+  int unsigned                     rob_ring              [StatusRing] [NumThreads];
+  int unsigned                     status_held           [NumThreads];
+  longint                          status_rob_bias       [NumThreads];
+  longint                          status_committed      [NumThreads];
+  longint                          status_retired        [NumThreads];
+  longint                          status_issued         [NumThreads];
+  seq_t                            status_next_seq       [NumThreads];
+  seq_t                            status_tail           [NumThreads];
+  int unsigned                     status_r2_count       [NumThreads];
+  seq_t                            status_r2_end         [NumThreads];
+  int unsigned                     status_r2_regs        [NumThreads] [2];
+  reg_class_e                      status_dst_class      [NumThreads] [SeqSpace];
+  longint                          status_regs_held      [NumThreads] [2];
+  longint                          status_regs_committed [NumThreads] [2];
 
-  bit                              status_primed;
-  thread_status_t [NumThreads-1:0] status_previous;
-  int unsigned                     status_held            [NumThreads];
-  int unsigned                     status_held_previous   [NumThreads];
-  longint                          status_committed       [NumThreads];
-  longint                          status_retired         [NumThreads];
-  longint                          status_issued          [NumThreads];
-  seq_t                            status_next_seq        [NumThreads];
-  seq_t                            status_tail            [NumThreads];
-  int unsigned                     status_r2_count        [NumThreads];
-  seq_t                            status_r2_end          [NumThreads];
-  status_kill_t                    status_fresh           [NumThreads];
-  status_walk_t                    status_walk            [NumThreads];
-  longint                          status_busy_through    [NumThreads];
-  reg_class_e                      status_dst_class       [NumThreads] [SeqSpace];
-  int unsigned                     status_regs_held       [NumThreads] [2];
-  longint                          status_regs_committed  [NumThreads] [2];
-  int unsigned                     status_regs_pending    [NumThreads] [2];
-  int unsigned                     status_regs_fresh      [NumThreads] [2];
-  int unsigned                     status_r2_regs         [NumThreads] [2];
-  longint                          status_regs_checks;
-  bit                              status_counts_strict;
+  // Flushes whose killed entries have not left rob_count, oldest first
+  int unsigned                     kill_count            [NumThreads];
+  longint                          kill_flush            [NumThreads] [KillSlots];
+  int unsigned                     kill_entries          [NumThreads] [KillSlots];
+  bit                              kill_mispredict       [NumThreads] [KillSlots];
+  int unsigned                     kill_regs             [NumThreads] [KillSlots] [2];
+  int unsigned                     kill_step_regs        [NumThreads] [KillSlots] [MaxWalkSteps] [2];
+  longint                          kill_other_walks      [NumThreads];
+  longint                          status_busy_through   [NumThreads];
+
+  // Register counts seen and predicted without killed destinations
+  longint                          history_cycle         [NumThreads] [HistoryDepth];
+  longint                          history_observed      [NumThreads] [HistoryDepth] [2];
+  longint                          history_expected      [NumThreads] [HistoryDepth] [2];
+  longint                          history_lowest        [NumThreads] [HistoryDepth] [2];
+  longint                          history_early         [NumThreads] [HistoryDepth] [2];
+
+  // Cycles in which the walker served a thread
+  longint                          walker_cycle          [WalkerDepth];
+  int                              walker_owner          [WalkerDepth];
+  logic           [NumThreads-1:0] walker_uncertain      [WalkerDepth];
+
   longint                          status_count_differences;
+  longint                          status_early_releases;
   longint                          status_rob_checks;
+  longint                          status_regs_checks;
+  longint                          status_regs_rechecked;
   longint                          status_restores;
   longint                          status_walks;
+  longint                          status_merged_walks;
   longint                          status_walk_delay_max;
   longint                          status_walk_delay_sum;
 
   function automatic void status_timing_reset();
-    status_primed = 0;
+    for (int i = 0; i < StatusRing; i++) begin
+      status_primed[i] = 0;
+      status_ring_cycle[i] = -1;
+    end
     for (int t = 0; t < NumThreads; t++) begin
       status_held[t] = 0;
-      status_held_previous[t] = 0;
+      status_rob_bias[t] = 0;
       status_committed[t] = 0;
       status_retired[t] = 0;
       status_issued[t] = 0;
@@ -1972,22 +1990,20 @@ module ysmt_tlm
       status_tail[t] = '0;
       status_r2_count[t] = 0;
       status_r2_end[t] = '0;
-      status_fresh[t].entries = 0;
-      status_fresh[t].flush = 0;
-      status_fresh[t].mispredict = 0;
-      status_walk[t].entries = 0;
-      status_walk[t].first_flush = 0;
-      status_walk[t].restore_cycle = -1;
-      status_walk[t].earliest = 0;
-      status_walk[t].other_walks = 0;
+      kill_count[t] = 0;
+      kill_other_walks[t] = 0;
       status_busy_through[t] = -1;
       for (int c = 0; c < 2; c++) begin
         status_regs_held[t][c] = 0;
         status_regs_committed[t][c] = 0;
-        status_regs_pending[t][c] = 0;
-        status_regs_fresh[t][c] = 0;
         status_r2_regs[t][c] = 0;
       end
+      for (int h = 0; h < HistoryDepth; h++) history_cycle[t][h] = -1;
+    end
+    for (int w = 0; w < WalkerDepth; w++) begin
+      walker_cycle[w] = -1;
+      walker_owner[w] = -1;
+      walker_uncertain[w] = '0;
     end
   endfunction
 
@@ -1995,151 +2011,374 @@ module ysmt_tlm
     return (entries + 3) / 4;
   endfunction
 
-  // Merge a flush of the previous cycle into the outstanding walk-back
-  function automatic void status_merge_fresh(int unsigned t);
-    status_kill_t fresh;
-    fresh = status_fresh[t];
-    if (fresh.flush == 0) return;
-    status_fresh[t].flush = 0;
-    for (int c = 0; c < 2; c++) begin
-      status_regs_pending[t][c] += status_regs_fresh[t][c];
-      status_regs_fresh[t][c] = 0;
-    end
-    if (status_walk[t].entries == 0) begin
-      status_walk[t].first_flush = fresh.flush;
-      status_walk[t].other_walks = 0;
-    end
-    status_walk[t].entries += fresh.entries;
-    status_walk[t].restore_cycle = fresh.mispredict ? fresh.flush + 1 : -1;
-    status_walk[t].earliest = status_walk[t].first_flush + 1 + status_steps(status_walk[t].entries);
-    if (status_walk[t].earliest < fresh.flush + 1) status_walk[t].earliest = fresh.flush + 1;
-    if (status_walk[t].entries == 0) status_walk[t].first_flush = 0;
+  // Report a status count that differs from the prediction
+  //
+  // These differences fail the test at its end but do not stop it, so that the
+  // other checks of the model keep running.
+  function automatic void status_count_differs(string message);
+    status_count_differences++;
+    if (status_count_differences <= longint'(max_printed))
+      $display("[%0d] TLM status count differs: %s", cycle, message);
+    if (status_count_differences == longint'(max_printed) + 1)
+      $display("[%0d] TLM: further status count differences not printed", cycle);
   endfunction
 
-  // Report a rob_count or register count that differs from the prediction
-  //
-  // These comparisons fail the test only with +tlm_status_counts. Without it
-  // the differences are counted and the first five printed, because the
-  // engine lowers rob_count in C rather than in C+1 as the specification
-  // states, which fails every test.
-  function automatic void status_count_differs(string message);
-    if (status_counts_strict) begin
-      fail(message);
+  // A register count lower by the destinations committed one cycle later
+  function automatic bit status_released_early(int unsigned t, int unsigned h, int c,
+                                               longint observed, longint lowest,
+                                               longint expected);
+    longint early;
+    early = history_early[t][h][c];
+    if (early == 0 || observed < lowest - early || observed > expected - early) return 0;
+    status_early_releases++;
+    status_count_differs($sformatf(
+        "cycle %0d: t%0d %s registers in flight %0d, expected %0d, lower by the %0d destinations committed in %0d, which must leave from C+2",
+        history_cycle[t][h], t, c == 0 ? "integer" : "FP", observed, expected, early,
+        history_cycle[t][h] - 1));
+    return 1;
+  endfunction
+
+  // Walker state of one cycle
+  function automatic void walker_mark(longint at, int unsigned t, bit exact);
+    int unsigned w;
+    w = int'(at % WalkerDepth);
+    if (walker_cycle[w] != at) begin
+      walker_cycle[w] = at;
+      walker_owner[w] = -1;
+      walker_uncertain[w] = '0;
+    end
+    if (!exact) begin
+      walker_uncertain[w][t] = 1'b1;
       return;
     end
-    status_count_differences++;
-    if (status_count_differences <= 5)
-      $display("[%0d] TLM status count differs: %s", cycle, message);
+    if (walker_owner[w] >= 0 && walker_owner[w] != int'(t)) begin
+      status_count_differs($sformatf(
+          "cycle %0d: the walker serves t%0d and t%0d at once, from the cycles in which their killed entries left rob_count",
+          at, walker_owner[w], t));
+    end
+    walker_owner[w] = int'(t);
   endfunction
 
-  // Killed destinations leave one cycle after their entries
-  function automatic void status_release_regs(int unsigned t);
-    for (int c = 0; c < 2; c++) begin
-      status_regs_held[t][c] -= status_regs_pending[t][c];
-      status_regs_pending[t][c] = 0;
+  function automatic bit walker_served_other(longint at, int unsigned t);
+    int unsigned w;
+    w = int'(at % WalkerDepth);
+    if (walker_cycle[w] != at) return 0;
+    if (walker_owner[w] >= 0 && walker_owner[w] != int'(t)) return 1;
+    for (int u = 0; u < NumThreads; u++) begin
+      if (u != t && walker_uncertain[w][u]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A moved walk-back of another thread may still be in progress
+  function automatic bit walker_maybe_other(longint at, int unsigned t);
+    if (walker_served_other(at, t)) return 1;
+    for (int u = 0; u < NumThreads; u++) begin
+      if (u != t && kill_count[u] > 1 && kill_flush[u][0] < at) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Register counts predicted for a past cycle once the killed entries have left
+  function automatic void status_recheck_regs(int unsigned t, longint first, longint last,
+                                              longint released_at[MaxWalkSteps],
+                                              int unsigned released_regs[MaxWalkSteps][2],
+                                              int unsigned releases);
+    for (longint at = first; at <= last; at++) begin
+      int unsigned h;
+      h = int'(at % HistoryDepth);
+      if (history_cycle[t][h] != at) begin
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d register counts of cycle %0d are no longer held for the walk-back check",
+            cycle, t, at));
+        return;
+      end
+      for (int c = 0; c < 2; c++) begin
+        longint expected;
+        expected = history_expected[t][h][c];
+        for (int unsigned r = 0; r < releases; r++) begin
+          if (released_at[r] <= at) expected -= longint'(released_regs[r][c]);
+        end
+        history_expected[t][h][c] = expected;
+        history_lowest[t][h][c] = expected;
+        if (at == cycle - 1) continue;
+        status_regs_rechecked++;
+        if (history_observed[t][h][c] != expected &&
+            !status_released_early(t, h, c, history_observed[t][h][c], expected, expected)) begin
+          status_count_differs($sformatf(
+              "cycle %0d: t%0d %s registers in flight %0d, expected %0d with the killed destinations of the flush in %0d leaving as its entries left",
+              at, t, c == 0 ? "integer" : "FP", history_observed[t][h][c], expected,
+              kill_flush[t][0]));
+          return;
+        end
+      end
     end
   endfunction
 
-  // Compare int_regs and fp_regs of this cycle
+  // Drop the oldest flushes whose killed entries have left
+  function automatic void status_drop_kills(int unsigned t, int unsigned resolved);
+    for (int k = 0; k < int'(resolved); k++) begin
+      for (int c = 0; c < 2; c++) status_regs_held[t][c] -= longint'(kill_regs[t][k][c]);
+    end
+    for (int k = int'(resolved); k < int'(kill_count[t]); k++) begin
+      kill_flush[t][k-resolved] = kill_flush[t][k];
+      kill_entries[t][k-resolved] = kill_entries[t][k];
+      kill_mispredict[t][k-resolved] = kill_mispredict[t][k];
+      kill_regs[t][k-resolved] = kill_regs[t][k];
+      kill_step_regs[t][k-resolved] = kill_step_regs[t][k];
+    end
+    kill_count[t] -= resolved;
+    kill_other_walks[t] = 0;
+  endfunction
+
+  // The killed entries of the flushes before left_at left rob_count in that cycle
+  function automatic void status_killed_left(int unsigned t, longint left_at, int unsigned resolved);
+    longint      first_flush;
+    int unsigned entries;
+    longint      earliest;
+    longint      released_at  [MaxWalkSteps];
+    int unsigned released_regs[MaxWalkSteps][2];
+    int unsigned releases;
+    first_flush = kill_flush[t][0];
+    entries = 0;
+    for (int k = 0; k < int'(resolved); k++) entries += kill_entries[t][k];
+    releases = 0;
+
+    if (resolved == 1 && kill_mispredict[t][0] && left_at == first_flush + 1) begin
+      // Restore, every destination leaves in F+2
+      status_restores++;
+      released_at[0] = first_flush + 2;
+      released_regs[0][0] = kill_regs[t][0][0];
+      released_regs[0][1] = kill_regs[t][0][1];
+      releases = 1;
+    end else if (resolved == 1) begin
+      // Walk-back, D derived from the departure
+      longint      start;
+      longint      delay;
+      int unsigned steps;
+      steps = status_steps(entries);
+      start = left_at - steps;
+      delay = start - (first_flush + 1);
+      if (delay < 0) begin
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d %0d killed entries of the flush in %0d left rob_count before the walk-back, earliest %0d",
+            left_at, t, entries, first_flush, first_flush + 1 + steps));
+      end else begin
+        status_walks++;
+        status_walk_delay_sum += delay;
+        if (delay > status_walk_delay_max) status_walk_delay_max = delay;
+        for (longint at = first_flush + 1; at < start; at++) begin
+          if (!walker_maybe_other(at, t)) begin
+            status_count_differs($sformatf(
+                "cycle %0d: t%0d waits for the walker after its flush in %0d, but no other thread is walked back in that cycle (walk-back from %0d to %0d)",
+                at, t, first_flush, start, left_at - 1));
+            break;
+          end
+        end
+        for (int unsigned step = 0; step < steps; step++) begin
+          walker_mark(start + step, t, 1);
+          released_at[step] = start + step + 2;
+          released_regs[step][0] = kill_step_regs[t][0][step][0];
+          released_regs[step][1] = kill_step_regs[t][0][step][1];
+        end
+        releases = steps;
+      end
+    end else begin
+      // A walk-back moved by a later flush, only the bounds are known
+      status_merged_walks++;
+      earliest = first_flush + 1 + status_steps(entries);
+      if (earliest < kill_flush[t][resolved-1] + 1) earliest = kill_flush[t][resolved-1] + 1;
+      if (left_at < earliest) begin
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d %0d killed entries of the flushes from %0d left rob_count before the walk-back, earliest %0d",
+            left_at, t, entries, first_flush, earliest));
+      end
+      for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
+    end
+
+    // Recheck the register counts from F+1 and release the destinations
+    if (releases != 0)
+      status_recheck_regs(t, first_flush + 1, cycle - 1, released_at, released_regs, releases);
+    status_drop_kills(t, resolved);
+  endfunction
+
+  // Compare rob_count of two cycles ago
+  function automatic void status_check_rob();
+    longint checked;
+    int unsigned ring;
+    bit outstanding[NumThreads];
+    bit left[NumThreads];
+    int unsigned resolved[NumThreads];
+    checked = cycle - 2;
+    ring = int'(checked % StatusRing);
+    if (!status_primed[ring] || status_ring_cycle[ring] != checked) return;
+    for (int t = 0; t < NumThreads; t++) begin
+      longint observed;
+      longint held;
+      int unsigned killed;
+      observed = longint'(status_ring[ring][t].rob_count);
+      held = longint'(rob_ring[ring][t]) + status_rob_bias[t] - status_committed[t];
+      killed = 0;
+      resolved[t] = 0;
+      for (int k = 0; k < kill_count[t]; k++) begin
+        if (kill_flush[t][k] < checked) begin
+          killed += kill_entries[t][k];
+          resolved[t]++;
+        end
+      end
+      outstanding[t] = killed != 0;
+      left[t] = 0;
+      status_rob_checks++;
+      if (!outstanding[t]) begin
+        if (observed != held) begin
+          status_count_differs($sformatf("cycle %0d: t%0d rob_count %0d, expected %0d", checked, t,
+                                         observed, held));
+          status_rob_bias[t] += observed - held;
+        end
+        continue;
+      end
+      if (observed == held + killed) continue;
+      if (observed != held) begin
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d rob_count %0d, expected %0d, or %0d once the %0d killed entries of the flush in %0d leave",
+            checked, t, observed, held + killed, held, killed, kill_flush[t][0]));
+        status_rob_bias[t] += observed - held;
+      end
+      left[t] = 1;
+    end
+
+    // Bound the walker delay while the entries stay
+    for (int t = 0; t < NumThreads; t++) begin
+      bit others;
+      int unsigned entries;
+      longint latest;
+      if (!outstanding[t]) continue;
+      if (left[t]) begin
+        status_killed_left(t, checked, resolved[t]);
+        continue;
+      end
+      others = 0;
+      for (int u = 0; u < NumThreads; u++) begin
+        if (u != t && ((outstanding[u] && !left[u]) || status_busy_through[u] >= checked)) others = 1;
+      end
+      if (others) kill_other_walks[t]++;
+      entries = 0;
+      for (int k = 0; k < int'(resolved[t]); k++) entries += kill_entries[t][k];
+      latest = kill_flush[t][0] + 1 + status_steps(entries) + kill_other_walks[t];
+      if (checked >= latest) begin
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d %0d killed entries of the flush in %0d still in rob_count, latest %0d (walker delay bound %0d)",
+            checked, t, entries, kill_flush[t][0], latest, kill_other_walks[t]));
+        status_rob_bias[t] += longint'(entries);
+        status_drop_kills(t, resolved[t]);
+      end
+    end
+  endfunction
+
+  // Record int_regs and fp_regs of this cycle and compare those of the last
   //
-  // Between F+2 and the cycle after the killed entries leave rob_count, the
-  // walker frees the destinations step by step, so only a range is checked.
+  // The comparison waits a cycle so that the retire port shows the commits of
+  // the cycle before, which tell an early release from any other difference.
+  // From F+2 until the departure of the killed entries is known, the killed
+  // destinations may have left in any number, and status_killed_left checks
+  // these cycles again against the exact departure.
   function automatic void status_check_regs();
     for (int t = 0; t < NumThreads; t++) begin
+      int unsigned h;
+      int unsigned last;
+      h = int'(cycle % HistoryDepth);
+      history_cycle[t][h] = cycle;
+      for (int c = 0; c < 2; c++) begin
+        longint expected;
+        longint lowest;
+        expected = status_regs_held[t][c] - status_regs_committed[t][c];
+        lowest = expected;
+        for (int k = 0; k < kill_count[t]; k++) begin
+          if (cycle >= kill_flush[t][k] + 2) lowest -= longint'(kill_regs[t][k][c]);
+        end
+        history_observed[t][h][c] = c == 0 ? longint'(status_i[t].int_regs) :
+            longint'(status_i[t].fp_regs);
+        history_expected[t][h][c] = expected;
+        history_lowest[t][h][c] = lowest;
+        history_early[t][h][c] = 0;
+      end
+
+      // Compare the cycle before
+      last = int'((cycle - 1) % HistoryDepth);
+      if (history_cycle[t][last] != cycle - 1) continue;
       for (int c = 0; c < 2; c++) begin
         longint observed;
         longint expected;
         longint lowest;
-        observed = c == 0 ? longint'(status_i[t].int_regs) : longint'(status_i[t].fp_regs);
-        expected = longint'(status_regs_held[t][c]) - status_regs_committed[t][c];
-        lowest = expected;
-        if (status_regs_pending[t][c] != 0 && cycle >= status_walk[t].first_flush + 2)
-          lowest = expected - status_regs_pending[t][c];
+        observed = history_observed[t][last][c];
+        expected = history_expected[t][last][c];
+        lowest = history_lowest[t][last][c];
         status_regs_checks++;
-        if (observed < lowest || observed > expected) begin
-          status_count_differs($sformatf(
-               "cycle %0d: t%0d %s registers in flight %0d, expected %0d to %0d",
-               cycle, t, c == 0 ? "integer" : "FP", observed, lowest, expected));
-          status_regs_held[t][c] = int'(longint'(status_regs_held[t][c]) + observed - expected);
+        if (observed >= lowest && observed <= expected) continue;
+        if (status_released_early(t, last, c, observed, lowest, expected)) continue;
+        status_count_differs($sformatf(
+            "cycle %0d: t%0d %s registers in flight %0d, expected %0d to %0d",
+            cycle - 1, t, c == 0 ? "integer" : "FP", observed, lowest, expected));
+        begin
+          longint delta;
+          delta = observed - (observed < lowest ? lowest : expected);
+          status_regs_held[t][c] += delta;
+          history_expected[t][last][c] += delta;
+          history_lowest[t][last][c] += delta;
+          history_expected[t][h][c] += delta;
+          history_lowest[t][h][c] += delta;
         end
       end
     end
   endfunction
 
-  // Compare rob_count of the previous cycle
-  function automatic void status_check_rob();
-    longint observed;
-    longint held;
-    bit     outstanding[NumThreads];
-    bit     left       [NumThreads];
-    longint checked;
-    checked = cycle - 1;
-    for (int t = 0; t < NumThreads; t++) begin
-      observed = longint'(status_previous[t].rob_count);
-      held = longint'(status_held_previous[t]) - status_committed[t];
-      left[t] = 0;
-      outstanding[t] = status_walk[t].entries != 0;
-      status_rob_checks++;
-      if (!outstanding[t]) begin
-        if (observed != held) begin
-          status_count_differs($sformatf(
-                               "cycle %0d: t%0d rob_count %0d, expected %0d", checked, t, observed, held));
-          status_held[t] = int'(longint'(status_held[t]) + observed - held);
-          status_held_previous[t] = int'(observed + status_committed[t]);
-        end
-        continue;
-      end
-      if (observed == held + status_walk[t].entries) continue;
-      if (observed == held) begin
-        left[t] = 1;
-        continue;
-      end
-      status_count_differs($sformatf(
-           "cycle %0d: t%0d rob_count %0d, expected %0d, or %0d once the %0d killed entries of the flush in %0d leave",
-           checked, t, observed, held + status_walk[t].entries, held, status_walk[t].entries,
-           status_walk[t].first_flush));
-      left[t] = 1;
-      status_held[t] = int'(longint'(status_held[t]) + observed - held);
-      status_held_previous[t] = int'(observed + status_committed[t]);
+  // Record a flush of this cycle
+  function automatic void status_take_flush(int unsigned t);
+    int unsigned distance;
+    int unsigned entries;
+    int unsigned k;
+    distance = int'(seq_t'(status_tail[t] - flush_i[t].boundary));
+    entries = distance < SeqHalf ? distance : 0;
+    if (entries > status_held[t]) entries = status_held[t];
+    status_held[t] -= entries;
+    if (entries != 0 || flush_i[t].all) status_busy_through[t] = cycle + 2;
+    if (distance < SeqHalf) status_tail[t] = flush_i[t].boundary;
+    status_next_seq[t] = flush_i[t].boundary;
+
+    // Group squashed in R2, its registers leave from F+1
+    for (int c = 0; c < 2; c++) status_regs_held[t][c] -= longint'(status_r2_regs[t][c]);
+    status_r2_count[t] = 0;
+    if (entries == 0) return;
+
+    if (kill_count[t] == KillSlots) begin
+      fail($sformatf("cycle %0d: t%0d has more than %0d flushes with killed entries outstanding",
+                     cycle, t, KillSlots));
+      return;
+    end
+    k = kill_count[t];
+    kill_count[t]++;
+    kill_flush[t][k] = cycle;
+    kill_entries[t][k] = entries;
+    kill_mispredict[t][k] = !flush_i[t].all;
+    for (int c = 0; c < 2; c++) kill_regs[t][k][c] = 0;
+    for (int step = 0; step < MaxWalkSteps; step++) begin
+      kill_step_regs[t][k][step][0] = 0;
+      kill_step_regs[t][k][step][1] = 0;
     end
 
-    // Bound the walker delay by the walk-backs of other threads
-    for (int t = 0; t < NumThreads; t++) begin
-      bit others;
-      longint latest;
-      if (!outstanding[t]) continue;
-      others = 0;
-      for (int u = 0; u < NumThreads; u++) begin
-        if (u != t && ((outstanding[u] && !left[u]) || status_busy_through[u] >= checked))
-          others = 1;
+    // Steps of four from the youngest
+    for (int unsigned n = 0; n < entries; n++) begin
+      reg_class_e dst;
+      int unsigned step;
+      dst = status_dst_class[t][seq_t'(flush_i[t].boundary+seq_t'(n))];
+      step = (entries - 1 - n) / 4;
+      if (dst == RegInt) begin
+        kill_regs[t][k][0]++;
+        kill_step_regs[t][k][step][0]++;
       end
-      if (others) status_walk[t].other_walks++;
-      latest = status_walk[t].earliest + status_walk[t].other_walks;
-      if (left[t]) begin
-        if (checked == status_walk[t].restore_cycle) begin
-          status_restores++;
-        end else if (checked < status_walk[t].earliest) begin
-          status_count_differs($sformatf(
-               "cycle %0d: t%0d %0d killed entries of the flush in %0d left rob_count before the walk-back, earliest %0d",
-               checked, t, status_walk[t].entries, status_walk[t].first_flush,
-               status_walk[t].earliest));
-        end else begin
-          status_walks++;
-          status_walk_delay_sum += checked - status_walk[t].earliest;
-          if (checked - status_walk[t].earliest > status_walk_delay_max)
-            status_walk_delay_max = checked - status_walk[t].earliest;
-        end
-        status_walk[t].entries = 0;
-        status_walk[t].first_flush = 0;
-        status_release_regs(t);
-      end else if (checked >= latest) begin
-        status_count_differs($sformatf(
-             "cycle %0d: t%0d %0d killed entries of the flush in %0d still in rob_count, latest %0d (walker delay bound %0d)",
-             checked, t, status_walk[t].entries, status_walk[t].first_flush, latest,
-             status_walk[t].other_walks));
-        status_walk[t].entries = 0;
-        status_walk[t].first_flush = 0;
-        status_release_regs(t);
+      if (dst == RegFp) begin
+        kill_regs[t][k][1]++;
+        kill_step_regs[t][k][step][1]++;
       end
     end
   endfunction
@@ -2147,14 +2386,23 @@ module ysmt_tlm
   // Predict and compare the status counts
   function automatic void status_timing_step();
     longint retires[NumThreads];
+    int unsigned ring;
+    int unsigned last;
     for (int t = 0; t < NumThreads; t++) retires[t] = 0;
 
     // Commits and retired count
+    last = int'((cycle - 1) % HistoryDepth);
     for (int i = 0; i < NumRetireSlots; i++) begin
       if (retire_i[i].valid && !retire_i[i].trap && retire_i[i].thread < NumThreads) begin
-        retires[retire_i[i].thread]++;
-        if (retire_i[i].rd_class == RegInt) status_regs_committed[retire_i[i].thread][0]++;
-        if (retire_i[i].rd_class == RegFp) status_regs_committed[retire_i[i].thread][1]++;
+        int unsigned t;
+        int c;
+        t = retire_i[i].thread;
+        retires[t]++;
+        c = retire_i[i].rd_class == RegInt ? 0 : retire_i[i].rd_class == RegFp ? 1 : -1;
+        if (c >= 0) begin
+          status_regs_committed[t][c]++;
+          if (history_cycle[t][last] == cycle - 1) history_early[t][last][c]++;
+        end
       end
     end
     for (int t = 0; t < NumThreads; t++) begin
@@ -2180,40 +2428,22 @@ module ysmt_tlm
         status_issued[issue_i[p].uop.thread]++;
     end
 
-    // Reorder buffer count of the previous cycle
-    if (status_primed) status_check_rob();
-    for (int t = 0; t < NumThreads; t++) status_merge_fresh(t);
-    status_previous = status_i;
-    for (int t = 0; t < NumThreads; t++) status_held_previous[t] = status_held[t];
-    status_primed = 1;
+    // Reorder buffer count of two cycles ago, then register counts of this cycle
+    status_check_rob();
+    ring = int'(cycle % StatusRing);
+    status_primed[ring] = 1;
+    status_ring_cycle[ring] = cycle;
+    status_ring[ring] = status_i;
+    for (int t = 0; t < NumThreads; t++) rob_ring[ring][t] = status_held[t];
     status_check_regs();
 
     // Flushes, dispatch at the end of R2 and accepts of this cycle
     for (int t = 0; t < NumThreads; t++) begin
       if (flush_i[t].valid) begin
-        int unsigned distance;
-        int unsigned entries;
-        distance = int'(seq_t'(status_tail[t] - flush_i[t].boundary));
-        entries = distance < SeqHalf ? distance : 0;
-        if (entries > status_held[t]) entries = status_held[t];
-        status_held[t] -= entries;
-        status_fresh[t].entries = entries;
-        status_fresh[t].flush = cycle;
-        status_fresh[t].mispredict = !flush_i[t].all;
-        for (int n = 0; n < entries; n++) begin
-          reg_class_e dst;
-          dst = status_dst_class[t][seq_t'(flush_i[t].boundary+seq_t'(n))];
-          if (dst == RegInt) status_regs_fresh[t][0]++;
-          if (dst == RegFp) status_regs_fresh[t][1]++;
-        end
-        if (entries != 0 || flush_i[t].all) status_busy_through[t] = cycle + 2;
-        if (distance < SeqHalf) status_tail[t] = flush_i[t].boundary;
-        status_next_seq[t] = flush_i[t].boundary;
-        status_r2_count[t] = 0;
+        status_take_flush(t);
       end else if (status_r2_count[t] != 0) begin
         status_held[t] += status_r2_count[t];
         status_tail[t] = status_r2_end[t];
-        for (int c = 0; c < 2; c++) status_regs_held[t][c] += status_r2_regs[t][c];
       end
       status_r2_count[t] = fe_accept_i[t];
       for (int c = 0; c < 2; c++) status_r2_regs[t][c] = 0;
@@ -2225,6 +2455,9 @@ module ysmt_tlm
         if (dst == RegInt) status_r2_regs[t][0]++;
         if (dst == RegFp) status_r2_regs[t][1]++;
       end
+
+      // Destinations count from R1+1
+      for (int c = 0; c < 2; c++) status_regs_held[t][c] += longint'(status_r2_regs[t][c]);
       status_next_seq[t] += seq_t'(fe_accept_i[t]);
       status_r2_end[t] = status_next_seq[t];
     end
@@ -2232,10 +2465,11 @@ module ysmt_tlm
 
   function automatic void status_timing_report();
     $display(
-        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d differences (%s), %0d flushes restored in F+1, %0d walk-backs, walker delay mean %0d max %0d cycles",
-        status_rob_checks, status_regs_checks, status_count_differences,
-        status_counts_strict ? "failing" : "counted only", status_restores, status_walks,
-        status_walks == 0 ? 0 : status_walk_delay_sum / status_walks, status_walk_delay_max);
+        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d rechecked after a flush, %0d differences (%0d register counts lowered a cycle early by commits), %0d flushes restored in F+1, %0d walk-backs, %0d moved walk-backs, walker delay mean %0d max %0d cycles",
+        status_rob_checks, status_regs_checks, status_regs_rechecked, status_count_differences,
+        status_early_releases, status_restores, status_walks,
+        status_merged_walks, status_walks == 0 ? 0 : status_walk_delay_sum / status_walks,
+        status_walk_delay_max);
   endfunction
 
   // Count cycles in which two threads flush while a third takes a group near the register limit
@@ -2304,10 +2538,12 @@ module ysmt_tlm
     end
     status_rob_checks = 0;
     status_regs_checks = 0;
+    status_regs_rechecked = 0;
     status_count_differences = 0;
-    status_counts_strict = $test$plusargs("tlm_status_counts");
+    status_early_releases = 0;
     status_restores = 0;
     status_walks = 0;
+    status_merged_walks = 0;
     status_walk_delay_max = 0;
     status_walk_delay_sum = 0;
     replay_settings();
