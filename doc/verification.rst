@@ -166,7 +166,12 @@ Status timing
 The model predicts ``rob_count``, the register counts, ``retired`` and
 ``issued`` of every thread from the ports alone, with the delays of the status
 timing table in the interface, and compares them in every cycle of every test.
-Every difference fails the test.
+A difference in ``retired`` or ``issued`` fails the test at once, like every
+other error of the model. A difference in ``rob_count``, ``int_regs`` or
+``fp_regs`` is printed as ``TLM status count differs`` and fails the test at
+its end, but does not stop it, so that the other checks still run to the end
+of the test. The final line then reads ``FAIL name (status counts)`` when
+nothing else failed.
 
 A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch
 at the end of R2, and its destinations in ``int_regs`` and ``fp_regs`` from
@@ -175,7 +180,10 @@ R1+1. A flush of the thread in R2 squashes the group, so it never enters
 commit in C leaves ``rob_count`` in C but shows on the retire port only in C+2,
 so the ``rob_count`` of cycle Y is compared in Y+2, when every commit up to Y
 is known. The destinations of the micro-ops on the retire port leave the
-register counts in the same cycle (C+2). ``retired`` must count every retire
+register counts in the same cycle (C+2). The register counts of cycle X are
+compared in X+1, when the retire port shows the commits of X-1. A count that
+is lower by exactly the destinations of those commits is reported as released
+a cycle early, apart from every other difference. ``retired`` must count every retire
 slot without ``trap`` from the next cycle, and ``issued`` every issue port
 presentation from the next cycle.
 
@@ -202,7 +210,7 @@ the K entries leave ``rob_count``:
   walk-back. The specification does not give the steps of a moved walk-back,
   so only its bounds are checked: all entries leave in one cycle, no earlier
   than F+1+ceil(K/4) counted from the first flush with the entries of both.
-  Its cycles count as walker cycles of that thread, without being exact.
+  Any cycle of it can then count towards the walker delay of another thread.
 
 Until the departure is known, the register counts are compared against a
 range, because the killed destinations may have left in any number from F+2
@@ -212,8 +220,9 @@ a walk-back that was not moved.
 
 The summary line ``TLM status timing`` gives the number of ``rob_count`` and
 register count comparisons, the register counts compared again after a flush,
-the differences, the flushes whose entries left in F+1, the walk-backs, the
-moved walk-backs and the mean and largest walker delay D.
+the differences and of them the register counts released a cycle early, the
+flushes whose entries left in F+1, the walk-backs, the moved walk-backs and the
+mean and largest walker delay D.
 
 Running the tests
 -----------------

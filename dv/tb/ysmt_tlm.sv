@@ -1972,6 +1972,7 @@ module ysmt_tlm
   longint                          status_restores;
   longint                          status_walks;
   longint                          status_merged_walks;
+  longint                          status_walk_restores;
   longint                          status_walk_delay_max;
   longint                          status_walk_delay_sum;
 
@@ -2183,6 +2184,18 @@ module ysmt_tlm
         end
         releases = steps;
       end
+    end else if (kill_mispredict[t][resolved-1] && left_at == kill_flush[t][resolved-1] + 1) begin
+      // Restore by a later mispredict, which ends the walk-back
+      status_walk_restores++;
+      for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
+      released_at[0] = left_at + 1;
+      released_regs[0][0] = 0;
+      released_regs[0][1] = 0;
+      for (int k = 0; k < int'(resolved); k++) begin
+        released_regs[0][0] += kill_regs[t][k][0];
+        released_regs[0][1] += kill_regs[t][k][1];
+      end
+      status_recheck_regs(t, left_at + 1, cycle - 1, released_at, released_regs, 1);
     end else begin
       // A walk-back moved by a later flush, only the bounds are known
       status_merged_walks++;
@@ -2465,10 +2478,10 @@ module ysmt_tlm
 
   function automatic void status_timing_report();
     $display(
-        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d rechecked after a flush, %0d differences (%0d register counts lowered a cycle early by commits), %0d flushes restored in F+1, %0d walk-backs, %0d moved walk-backs, walker delay mean %0d max %0d cycles",
+        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d rechecked after a flush, %0d differences (%0d register counts lowered a cycle early by commits), %0d flushes restored in F+1, %0d walk-backs, %0d moved walk-backs, %0d walk-backs ended by a restore, walker delay mean %0d max %0d cycles",
         status_rob_checks, status_regs_checks, status_regs_rechecked, status_count_differences,
         status_early_releases, status_restores, status_walks,
-        status_merged_walks, status_walks == 0 ? 0 : status_walk_delay_sum / status_walks,
+        status_merged_walks, status_walk_restores, status_walks == 0 ? 0 : status_walk_delay_sum / status_walks,
         status_walk_delay_max);
   endfunction
 
@@ -2544,6 +2557,7 @@ module ysmt_tlm
     status_restores = 0;
     status_walks = 0;
     status_merged_walks = 0;
+    status_walk_restores = 0;
     status_walk_delay_max = 0;
     status_walk_delay_sum = 0;
     replay_settings();
