@@ -517,7 +517,8 @@ When requests meet
                                                          branch and is killed by the flush
    Commit and mispredict of one thread in one cycle      The branch can retire, nothing younger of the thread does
    Two mispredicts of one thread in flight               The older one wins. A walk-back in progress is retargeted
-                                                         to the older branch
+                                                         to the older branch, or ends when the older branch holds
+                                                         a checkpoint, which is then restored
    Two threads flushing in one cycle                     Both flushes are broadcast. Walk-backs are served one at a
                                                          time in round-robin order
    A flush of T while another thread takes the last      Independent. The other thread gets the register, and T's
@@ -608,7 +609,11 @@ A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
 eight. Every other flush, including every flush with ``all`` set, walks back.
 A second flush of a thread that is still walking back moves the walk-back to
-the new boundary, which adds its entries to the same walk-back.
+the new boundary, which adds its entries to the same walk-back. When the second
+flush is a mispredict whose branch holds a checkpoint, the checkpoint is
+restored and the walk-back ends. The killed entries of both flushes then leave
+``rob_count`` together in F+1 of the second flush, and every one of their
+destinations has left ``int_regs`` and ``fp_regs`` by its F+2.
 
 Registers
 ---------

@@ -206,8 +206,12 @@ the K entries leave ``rob_count``:
   F, in which another thread had killed entries still in ``rob_count`` or had
   flushed in the two cycles before. The test fails when the entries are still
   counted after F+1+ceil(K/4) plus that bound.
-* A second flush of a thread before its killed entries have left moves the
-  walk-back. The specification does not give the steps of a moved walk-back,
+* A mispredict flush of a thread whose earlier killed entries have not left
+  may restore a checkpoint and end the walk-back. All killed entries must then
+  leave exactly in F+1 of the mispredict, and the register counts must be
+  exact again from its F+2.
+* Any other second flush of a thread before its killed entries have left moves
+  the walk-back. The specification does not give the steps of a moved walk-back,
   so only its bounds are checked: all entries leave in one cycle, no earlier
   than F+1+ceil(K/4) counted from the first flush with the entries of both.
   Any cycle of it can then count towards the walker delay of another thread.
@@ -221,8 +225,8 @@ a walk-back that was not moved.
 The summary line ``TLM status timing`` gives the number of ``rob_count`` and
 register count comparisons, the register counts compared again after a flush,
 the differences and of them the register counts released a cycle early, the
-flushes whose entries left in F+1, the walk-backs, the moved walk-backs and the
-mean and largest walker delay D.
+flushes whose entries left in F+1, the walk-backs, the moved walk-backs, the
+walk-backs ended by a restore and the mean and largest walker delay D.
 
 Running the tests
 -----------------
@@ -637,7 +641,10 @@ and the rows of the CI set with ``make mutants MUTANTS_SET=ci``, which
 line there and runs the row's test in the copy, so the product files are never
 changed. ``MUTANTS_JOBS`` sets the mutants run at a time (2) and
 ``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
-rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
+rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``. A
+top-level test that fails only its status counts (``FAIL name (status
+counts)``) leaves its row not run, because the engine without a mutant fails
+them too. Every row of the table names a unit test at present.
 
 Drawing the table
 ~~~~~~~~~~~~~~~~~

@@ -145,12 +145,18 @@ are listed in `dv/tests/known_failures.list` and below.
   bound of 64 cycles in which a thread below its minimums is not renamed, and
   it checks that a missed head load sets the miss throttle but not the 16-cycle
   hold after the load completes.
-- The reference model checks the `retired` and `issued` timing of the status
-  port in every test. Its prediction of `rob_count`, `int_regs` and `fp_regs`
-  counts its differences but fails a test only with `+tlm_status_counts`. It
-  still takes the commit decrement one cycle late (C+1, where the interface
-  chapter now gives C), and the restore and walk-back timing has not been
-  confirmed against the engine.
+- The engine lowers `int_regs` and `fp_regs` by the destinations committed in
+  C already in C+1, where the interface chapter gives C+2. The reference model
+  checks every count of the status port in every cycle of every test with the
+  timing of the interface chapter, so every top-level test fails with
+  `status counts` and is listed in `dv/tests/known_failures.list`. These
+  differences do not stop a test, so its other checks still run to its end.
+  Apart from them, `rob_count` and the register counts followed the interface
+  chapter in every test of `make test-top`.
+- No test has two threads walking back at once, so the walker delay D was zero
+  in every walk-back that ran, and `mt4_walker_shared` has no walk-back at all,
+  because every mispredicted branch in it holds a checkpoint. For a walk-back
+  moved by a second flush, only its bounds are checked.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
