@@ -1909,9 +1909,9 @@ module ysmt_tlm
   // Status timing check
   //
   // rob_count of cycle Y is compared in Y+2, the first cycle in which the retire
-  // port has shown every commit up to Y. The register counts are compared in
-  // their own cycle and checked again, cycle by cycle, once the departure of
-  // killed entries has shown whether the flush restored or walked back.
+  // port has shown every commit up to Y. The register counts are compared one
+  // cycle late and checked again, cycle by cycle, once the departure of killed
+  // entries has shown whether the flush restored or walked back.
   //
   // The ports do not show whether a mispredicted branch holds a checkpoint, so a
   // single mispredict flush whose killed entries leave exactly in F+1 is taken
