@@ -415,6 +415,8 @@ always hit, because load misses and bank conflicts need the replay unit.
    ``mt4_same_program``              One program on four threads, each in its own region
    ``mt4_walker_shared``             Walk-backs of several threads, so a thread waits for the walker
                                      while another's recovery runs (review finding 1)
+   ``mt4_traps_walker``              Traps and mispredicts on four threads, whose full flushes walk
+                                     back at once, so the walker delay of a thread is not zero
    ``mt4_div_progress``,             Divides of four threads, within the progress bound (review
    ``mt4_muldiv``                    finding 9)
    ``mt_flush_select_s11`` to        Wrong-path loads, multiplies and FP micro-ops that are ready when

@@ -148,14 +148,16 @@ are listed in `dv/tests/known_failures.list` and below.
 - The engine lowers `int_regs` and `fp_regs` by the destinations committed in
   C already in C+1, where the interface chapter gives C+2. The reference model
   checks every count of the status port in every cycle of every test with the
-  timing of the interface chapter, so all 100 top-level tests fail with
+  timing of the interface chapter, so all 101 top-level tests fail with
   `status counts` and are listed in `dv/tests/known_failures.list`. These
   differences do not stop a test, so its other checks still run to its end.
   No other status count differed in any of them (`dv/scripts/run_top.sh`).
-- No thread of a top-level test waits for the walker, so the walker delay D
-  was zero in all 201 walk-backs. In `mt4_walker_shared` every flush either
-  restored a checkpoint or killed no dispatched entry, so it has no walk-back
-  at all. A walk-back moved by a second flush is checked only within bounds,
+- Among the first 100 top-level tests no thread waits for the walker, so the
+  walker delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
+  flush either restored a checkpoint or killed no dispatched entry, so it has
+  no walk-back at all. `mt4_traps_walker` was added for this and reaches a
+  walker delay of up to 4 cycles in 24 walk-backs, which the reference model
+  derives and checks exactly. A walk-back moved by a second flush is checked only within bounds,
   and none ran. One walk-back was ended by the restore of a later mispredict
   (`back_to_back_mispredict_nocp`), which the interface chapter now states.
 - The full flush that follows a committed store within two cycles (design
