@@ -572,10 +572,14 @@ Field           Width  Meaning
 
 The counts follow their events with fixed delays, so you can check them in
 every cycle. In the table, K is the number of reorder buffer entries that a
-flush of thread T kills in F, and D is the number of cycles in which the
-shared walker serves other threads before it starts on T (zero when no other
-thread walks back). A walk-back steps over four entries per cycle from the
-youngest, so it takes ceil(K/4) cycles.
+flush of thread T kills in F, and D is the number of cycles in which T's
+walk-back waits for the shared walker (zero when no other thread walks back).
+D counts the cycles in which the walker serves other threads, a cycle in
+which it picks a thread whose walk-back a restore cancels in that cycle, and a
+cycle in which a restore of T is decided. T's walk-back pauses in that cycle
+even when a head event of T chosen in the same cycle drops the restore. A
+walk-back steps over four entries per cycle from the youngest, so it takes
+ceil(K/4) cycles.
 
 .. table:: Timing of the status counts
 
@@ -720,6 +724,29 @@ registers in the candidate buffer, free ROB rows, queue entries and store-queue
 credits). It never reserves a fixed amount for a group in flight, so every unit
 up to the cap can be used. For example, a thread whose IQ0 cap is four can
 still keep four IQ0 entries filled.
+
+Minimum guarantee
+~~~~~~~~~~~~~~~~~
+
+A running thread whose next micro-op fits under its minimum of every resource
+that the micro-op needs is never refused for lack of room, because the rule
+keeps the unmet minimums of all running threads free. Such a thread is eligible
+in every cycle in which it presents a group, unless a rename rule holds it: a
+recovery in progress, a serializing micro-op in flight, a full redirect log,
+its store-queue credits, the wait of up to three cycles after an allowance cut
+its group short, or, after it took its whole group, a resource of that group
+without room. A reorder buffer row freed in the cycle before R1 may still
+count as held.
+
+An eligible thread below its minimums is renamed within four cycles. In static
+mode the rotating pointer passes at most three other threads before it. In
+dynamic mode a cycle is not counted when the chosen thread has no more
+micro-ops in flight, because that thread wins the choice, whether it is renamed
+or loses its group to its own recovery or to a wrong guess after a whole group.
+The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
+in the cycle of the choice. A thread with more micro-ops in flight than the
+others therefore waits until its own micro-ops drain, but a thread with more
+micro-ops in flight than it never takes its rename slot.
 
 Writing shares
 ~~~~~~~~~~~~~~

@@ -495,8 +495,11 @@ Shares, static mode and the miss throttle
 The block ``ysmt_tb_share`` runs in every test. It keeps its own copy of the
 share, mode and replay throttle registers, written from the APB accesses it
 observes, and reads the occupancy of every thread from ``status_o``. The ROB
-occupancy is taken as four times the rows that ``rob_count`` entries need at
-least, because a thread holds whole rows.
+occupancy is counted in rows from sequence numbers. The head is the oldest
+micro-op after the commits shown on the retire port, and the tail follows the
+groups taken and the flush boundaries. The retire port shows a commit two cycles
+late, so the rows are exact for two cycles earlier. They include the killed
+entries that ``rob_count`` still holds until the walk-back has passed them.
 
 .. table:: Checks of the share block
 
@@ -513,18 +516,31 @@ least, because a thread holds whole rows.
                          ``miss_throttled`` is set. After a cap is lowered the thread may keep
                          what it holds, and from six cycles after the write its occupancy may
                          only fall until it is under the new cap
-   Minimums              A running thread that presents a group, whose first micro-op fits
-                         under its minimums with the groups of the last five cycles counted, and
-                         that has no flush in the last eight cycles, no walk-back, no
-                         serializing micro-op in flight and room in its redirect log (four
-                         mispredicted branches not retired), is renamed within 64 cycles in
-                         static mode. In dynamic mode, where a thread with fewer micro-ops in
-                         flight wins the choice, no 64 cycles in a row may pass in which no
-                         thread is renamed while it waits. Cycles in which other threads still
-                         hold part of its minimum after a wake are counted apart and not checked
+   Minimums              A running thread qualifies in a cycle when it presents a group in that
+                         cycle and the one before, its first micro-op fits under its minimums,
+                         and it has no flush in the last two cycles, no walk-back, no
+                         serializing micro-op in flight, room in its redirect log (four
+                         mispredicted branches not retired) and no group cut short by an
+                         allowance in the last three cycles. After a cycle in which it took its
+                         whole group, the resources of that group must be under its minimums
+                         too. Its ROB rows are counted from the head of two cycles earlier, and
+                         the other resources with the groups of the last five cycles added. A
+                         thread that qualifies in two cycles in a row must be renamed within
+                         four cycles, as the interface chapter gives. In dynamic mode a cycle is
+                         not counted when a thread with no more micro-ops in flight at the
+                         choice was renamed, or when no thread was renamed and such a thread
+                         flushed, mispredicted or had taken its whole group in the cycle before.
+                         Cycles in which other threads still hold part of its minimum after a
+                         wake are counted apart and not checked
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
+
+In the last run of the top-level tests (``make test``), no qualifying thread was
+passed over in more than three counted cycles in a row, in either mode. The
+longest wait of a qualifying thread in dynamic mode, with the cycles that are
+not counted, was 344 cycles (``mt_double_flush_last_reg_s22``). The summary of
+every test prints both figures per thread.
 
 The block counts these cover points, and a test that names one in
 ``+share_cover`` fails when it is never reached:
@@ -532,7 +548,8 @@ The block counts these cover points, and a test that names one in
 * ``lent_wake``, a parked thread woken by a ``THREAD_CTRL`` write while the
   other threads hold part of its minimum.
 * ``double_flush_last_reg``, a cycle in which two threads flush and a third
-  takes a group with the integer pool within four registers of full.
+  takes a group with an integer destination while the integer registers in
+  flight, summed from ``status_o``, are within four of the pool.
 * ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
   thread are unresolved, with shares other than the reset values or in static
   mode.
@@ -559,7 +576,11 @@ The block counts these cover points, and a test that names one in
                                    the others hold part of its minimum (at most 4,000
                                    cycles later)
    ``+share_cover=NAME,...``       Cover points that must be reached
-   ``+share_starve_bound=N``       Bound of the minimum check (64)
+   ``+share_starve_bound=N``       Bound of the minimum check (4)
+   ``+share_trace``                Print every counted cycle of the minimum check and
+                                   every cycle in which the ROB head from the retire
+                                   port lies more than two groups behind
+                                   ``rob_count``
    ``+peak_thread=T``              Compare the peak occupancy of T over
                                    ``+peak_window`` cycles from ``+peak_alone_from`` and
                                    from ``+peak_shared_from``, which must be equal
@@ -602,7 +623,18 @@ The block counts these cover points, and a test that names one in
                                         flushing threads are capped at four integer registers, so the
                                         registers they free go to the ``int_hog`` threads, whose caps let
                                         them take the last free register. Two flushes in one cycle need a
-                                        full flush, because only one mispredict is resolved per cycle
+                                        full flush, because only one mispredict is resolved per cycle.
+                                        Both fail their cover point and are known failures
+   ``share_double_flush_refetch``,      A thread of loads that pass an older store and are refetched at
+   ``share_double_flush_refetch_gaps``  the head (``refetch_stream``), a thread of forward branches, many
+                                        of them taken against the static prediction
+                                        (``mispredict_stream_long``), a thread that holds 123 integer
+                                        registers behind divides of 1,000 cycles (``int_hog_short``) and
+                                        a capped integer stream (``mt_bandwidth_short``). The integer caps
+                                        (2, 4, 123 and 2) add up to the pool, so every register the stream
+                                        takes while the others are at their caps is one of the last four.
+                                        Threads 0, 1 and 3 are held for 400 cycles so that thread 2 fills
+                                        its cap first. The second test adds front-end gaps and seed 24
    ``share_checkpoint_exhaustion``      A branch-dense thread under small ROB and register shares runs out
                                         of checkpoints
    ``static_peaks_isolation``           Static mode. Thread 0 runs ``share_fill`` alone, then with three
@@ -638,10 +670,11 @@ each with the test that must catch it. You run every row with::
    make mutants
 
 and the rows of the CI set with ``make mutants MUTANTS_SET=ci``, which
-``.ci/run`` calls after ``make test``. ``scripts/mutants.sh`` copies ``rtl``,
+``.ci/run`` starts once the unit tests have passed. ``scripts/mutants.sh`` copies ``rtl``,
 ``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces the
 line there and runs the row's test in the copy, so the product files are never
-changed. ``MUTANTS_JOBS`` sets the mutants run at a time (2) and
+changed. ``MUTANTS_JOBS`` sets the mutants run at a time (one per core, each
+building with two jobs) and
 ``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
 rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``. A
 top-level test that fails only its status counts (``FAIL name (status
@@ -735,7 +768,7 @@ without its ``ysmt_`` prefix.
    m05    rob_commit:130         control  swap      unit:rob           killed
    m06    dispatch:188           control  swap      unit:rename        killed
    m07    rob:249                control  offbyone  unit:rob           killed
-   m08    dispatch:602           control  offbyone  unit:rename        waived
+   m08    dispatch:602           control  offbyone  unit:rename        killed
    m09    recovery:235           control  offbyone  unit:rob           killed
    m10    rob_commit:131         control  drop      unit:rob           killed
    m12    rename:265             control  drop      unit:rename        killed
@@ -757,7 +790,7 @@ without its ``ysmt_`` prefix.
    m31    rob_commit:180         control  invert    unit:rob           killed
    m32    select:58              control  swap      unit:issue_queue   killed
    m33    rob_commit:309         data     offbyone  unit:rob           killed
-   m34    dispatch:592           data     stuck     unit:rename        survived
+   m34    dispatch:592           data     stuck     unit:rename        killed
    =====  =====================  =======  ========  =================  ==========
 
 The draw held 30 rows. The replay and share changes later rewrote the lines
@@ -771,8 +804,9 @@ rename cluster test now checks the ALU port order under a skewed port load
 register unit test was written for m01 to m03, whose top-level test writes
 neither register. Row m30 writes a default that the following lines overwrite
 in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
-eqy. Row m08 is waived with its reason in the table, because the rename
-cluster test has no reference of the thread choice. The reorder buffer rows
+eqy. Row m08 changes the tie order in the cycle after thread 2 was chosen. It
+survived the test of the draw and was waived until the rename cluster test
+had a reference of the thread choice, which now kills it. The reorder buffer rows
 test that was added for m21 stays in the rename cluster test. The verdicts of
 m01 to m30 were first taken before the replay and share changes, on the lines
 as drawn.
@@ -789,11 +823,10 @@ test of the draw, because the reorder buffer test applied no load status. The
 test now marks uncompleted head loads as missed at random and checks that
 ``miss_throttled`` falls exactly 18 cycles after the last cycle with a missed
 head, which is the 16-cycle hold plus the cycle that decides it and the output
-register. That check kills m33. Row m34 survives the rename cluster test in
-both configurations. It changes only the count of micro-ops in flight that
-orders the threads for dispatch, and like m08 it needs a reference of the
-thread choice in that test, which does not exist yet. Row m34 is neither
-killed, proved equivalent nor waived, so ``make mutants`` fails on it.
+register. That check kills m33. Row m34 survived the rename cluster test of
+the draw in both configurations, because it changes only the count of
+micro-ops in flight that orders the threads for dispatch. The reference of the
+thread choice in that test kills it, as it does m08.
 
 With replay and shares on the tree the CI set holds 15 rows.
 ``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` took 1,159 s (19 minutes 20
@@ -803,12 +836,21 @@ the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
 it with the new check. Before the replay and share changes the CI set held 13
 rows and took 1,472 s.
 
-Of the rows outside the CI set, m04, m09, m15, m23, m25, m27 and m30 (reorder
-buffer test) and m06 (rename cluster test) were run again on the tree with
-replay and shares with ``bash scripts/mutants.sh``. All of them were killed
-except m30, which survived as before. Its eqy proof was not run again on that
-tree. Rows m08, m13, m17, m18, m20 and m28 were not run again, so their
-verdicts in the table are those taken before the replay and share changes.
+Every row of ``rtl/ysmt_dispatch.sv`` and ``rtl/ysmt_recovery.sv`` outside the
+CI set was then run again with ``bash scripts/mutants.sh`` on the tree with
+replay, shares and the reference of the thread choice: m04, m09, m15, m25, m27
+and m30 against the reorder buffer test, and m06, m08, m13, m17, m18, m20, m28
+and m34 against the rename cluster test. All of them were killed except m30,
+which survived as before, and ``bash scripts/mutants_prove.sh m30`` proved all
+654 of its eqy partitions equivalent again on this tree. Row m17 is now caught first by the eligibility check
+of the reference, row m18 by the ``OneWinner`` assertion of the dispatch unit.
+Row m23 was last run on the tree with replay and shares and was not run again.
+
+These rows stay outside the CI set, because a row joins it only when its run
+takes under 60 s. On an eight-core machine shared with other builds (load
+average above 20), one row took 180 s to 260 s against the reorder buffer test
+and 660 s to 810 s against the rename cluster test, most of it in the
+Verilator builds of the testbench.
 
 Cover points
 ------------
@@ -854,3 +896,10 @@ the model checks the replayed counts against bounds and never exactly, and it
 knows the replay throttle only when the applied conflicts prove it. The exact
 cycles of the review finding 6 case cannot be forced, so those tests count how
 often a throttled load and another thread's load met two cycles apart.
+
+The reference of the thread choice in the rename cluster test does not model
+the allowances. In the random cases it takes the eligible threads from the
+unit once they meet the conditions it knows, so an allowance that wrongly
+blocks a thread is not caught there. It checks neither the wait of up to three
+cycles after a group was cut short nor the eligibility guess after a whole
+group was taken.

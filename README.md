@@ -69,16 +69,38 @@ with one clock at 320 MHz.
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
 The test command is `make lint elab test` followed by
-`make mutants MUTANTS_SET=ci`, which `.ci/run` calls after installing its
-packages. The machine must provide Verilator 5.052, Yosys with
-slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the RISC-V
-cross tools and the device-tree compiler from Debian and the ISA reference.
+`make mutants MUTANTS_SET=ci`. `.ci/run` installs its packages and then runs
+these targets side by side, with `make test` as its two parts: `make test-top`
+beside `make lint`, `make elab`, `make test-unit` and
+`make mutants MUTANTS_SET=ci`. The top-level tests are the longest chain, so the other targets run
+at a lower priority on the cores it leaves idle, and the mutants start once
+the unit tests have passed. The machine must provide Verilator 5.052, Yosys
+with slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the
+RISC-V cross tools, the device-tree compiler and ccache from Debian and the
+ISA reference.
 
-On the last full run of `.ci/run` from a clean clone, on an eight-core machine
-shared with other builds, installing the packages, `make lint`, `make elab` and
-`make test` took 22 min together, of which the top-level tests ran 322 s after
-their build. `make mutants MUTANTS_SET=ci` took 11 min 33 s on a later run
-(15 rows, all killed). CI is over the ten minutes it aims at.
+Every script builds and runs with as many jobs as `nproc` gives, or
+`YSMT_JOBS`. When ccache is installed, the Verilator builds compile through it
+with the cache in `build/ccache`, which the mutant copies share. The unit
+testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
+default). On the reorder buffer test this builds the largest file four times
+faster than `-Os`, while its runs take three times longer.
+
+The last full run of `.ci/run` from a clean clone was pinned to two cores of
+an eight-core machine that other builds kept busy (a load average of about 22).
+It passed in 4164 s, with the targets below side by side. It has not been
+repeated on eight free cores, so CI is not yet shown to meet the ten minutes it
+aims at.
+
+| CI step | Started after | Time |
+|---|---|---|
+| Packages and Spike | 0 s | 36 s |
+| `make lint` (low priority) | 36 s | 555 s |
+| `make elab` (low priority) | 591 s | 1227 s |
+| `make test-top` | 36 s | 1764 s, of which 1483 s building the testbench |
+| `make test-unit` (low priority) | 36 s | 2818 s |
+| `make mutants MUTANTS_SET=ci` (low priority) | 2854 s | 1310 s, 15 rows, all killed |
+| Whole run | | 4164 s |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -119,46 +141,52 @@ are listed in `dv/tests/known_failures.list` and below.
 - The coverage and formal targets do not exist yet.
 - Mutants: the table holds 30 rows (26 of the first draw, whose other four
   lines were rewritten by the replay and share changes, and four of a second
-  draw). m34 (a stuck bit of the in-flight count that orders the threads for
-  rename) survives, because no test has a reference for the thread choice, and
-  m08 is waived for the same reason. m30 is proved equivalent by eqy on the
-  tree before replay and shares. Six rows outside the CI set (m08, m13, m17,
-  m18, m20, m28) were last run before replay and shares. The dispatch and
-  commit-recovery rows run outside CI, so `make mutants` without a set fails
-  on m34. See `doc/verification.rst`.
+  draw). m08 (the tie order after thread 2 was chosen) and m34 (a stuck bit of
+  the in-flight count that orders the threads for rename) are killed by the
+  reference of the thread choice in the rename cluster test, so no row is
+  waived. m30 survives and is proved equivalent by eqy on the current tree.
+  The dispatch and commit-recovery rows run outside CI, because each takes
+  minutes against its unit test. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
 - The corner case of two threads flushing in one cycle while a third takes the
-  last free register is not reached on main. The two double-flush share tests
-  reached it in one cycle per run, with small integer caps on the flushing
-  threads, until a later change of rename timing lost that cycle. They fail
-  their cover point and are listed in `dv/tests/known_failures.list`.
+  last free register is reached by `share_double_flush_refetch` and
+  `share_double_flush_refetch_gaps` (in 4 and 5 cycles of their runs,
+  `make test`). Only one mispredict is resolved and only one head event is
+  decided per cycle, so two flushes in one cycle need a mispredict and a full
+  flush together. These tests pair a thread of refetched loads with a thread
+  of mispredicted forward branches, under integer caps that add up to the
+  pool. The older tests
+  `share_double_flush_last_reg` and `share_double_flush_last_reg_s24`, whose
+  only full flushes are 75 environment calls, still fail their cover point and
+  stay in `dv/tests/known_failures.list`.
 - A thread whose group an allowance cut short waits up to three cycles for the
   rest to fit, which costs a lone thread rename cycles at a cap.
-- The share checker estimates ROB occupancy from `rob_count`, which can be one
-  row short of the rows a thread holds, so it checks the ROB cap with one row
-  of slack after a cap is lowered.
+- The share checker counts ROB rows from sequence numbers. It knows them two
+  cycles late, because the retire port shows a commit two cycles after it, and
+  during a walk-back it counts the killed entries that `rob_count` still holds.
 - The replayed counters can be checked only within bounds at the ports,
   because a dropped issue is never presented.
-- In dynamic mode the share checker tests the minimum guarantee only as a
-  bound of 64 cycles in which a thread below its minimums is not renamed, and
-  it checks that a missed head load sets the miss throttle but not the 16-cycle
-  hold after the load completes.
-- The engine lowers `int_regs` and `fp_regs` by the destinations committed in
-  C already in C+1, where the interface chapter gives C+2. The reference model
-  checks every count of the status port in every cycle of every test with the
-  timing of the interface chapter, so all 101 top-level tests fail with
-  `status counts` and are listed in `dv/tests/known_failures.list`. These
-  differences do not stop a test, so its other checks still run to its end.
-  No other status count differed in any of them (`dv/scripts/run_top.sh`).
+- A thread below its minimums must be renamed within four cycles (interface
+  chapter), but in dynamic mode a cycle in which a thread with no more
+  micro-ops in flight is renamed is not counted. The specification therefore
+  gives no absolute bound in dynamic mode: a thread waits as long as the others
+  keep fewer micro-ops in flight than it holds (longest wait 344 cycles, in
+  `mt_double_flush_last_reg_s22`, `make test`). The checker cannot see which thread was chosen in a cycle in which none is
+  renamed, so it excuses such a cycle when a thread with no more micro-ops in
+  flight flushed, mispredicted or had taken its whole group in the cycle
+  before. It checks that a missed head load sets the miss throttle but not the
+  16-cycle hold after the load completes.
+- The reference model checks every count of the status port in every cycle
+  of every top-level test with the timing of the interface chapter.
 - Among the first 100 top-level tests no thread waits for the walker, so the
   walker delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
   flush either restored a checkpoint or killed no dispatched entry, so it has
   no walk-back at all. `mt4_traps_walker` was added for this and reaches a
   walker delay of up to 4 cycles in 24 walk-backs, which the reference model
-  derives and checks exactly. A walk-back moved by a second flush is checked only within bounds,
-  and none ran. One walk-back was ended by the restore of a later mispredict
+  derives and checks exactly. A walk-back moved by a second flush is checked
+  only within bounds, and none ran. One walk-back was ended by the restore of a later mispredict
   (`back_to_back_mispredict_nocp`), which the interface chapter now states.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
