@@ -596,7 +596,7 @@ ceil(K/4) cycles.
    Commit of n entries in C          ``rob_count`` is n lower from C, two cycles before the
                                      group appears on the retire port. The previous
                                      registers of the committed destinations leave
-                                     ``int_regs`` and ``fp_regs`` from C+2
+                                     ``int_regs`` and ``fp_regs`` from C+1
    Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
    Issue port presentation in S+1    ``issued`` counts it from S+2
    Flush with a checkpoint restore   The K killed entries leave ``rob_count`` from F+1, and

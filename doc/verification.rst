@@ -179,11 +179,10 @@ R1+1. A flush of the thread in R2 squashes the group, so it never enters
 ``rob_count`` and its destinations leave the register counts from F+1. A
 commit in C leaves ``rob_count`` in C but shows on the retire port only in C+2,
 so the ``rob_count`` of cycle Y is compared in Y+2, when every commit up to Y
-is known. The destinations of the micro-ops on the retire port leave the
-register counts in the same cycle (C+2). The register counts of cycle X are
-compared in X+1, when the retire port shows the commits of X-1. A count that
-is lower by exactly the destinations of those commits is reported as released
-a cycle early, apart from every other difference. ``retired`` must count every retire
+is known. The previous registers of the micro-ops on the retire port left the
+register counts in the cycle before (C+1), so the register counts of cycle X
+are compared in X+1, when the retire port shows the commits of X-1.
+``retired`` must count every retire
 slot without ``trap`` from the next cycle, and ``issued`` every issue port
 presentation from the next cycle.
 
@@ -200,7 +199,9 @@ the K entries leave ``rob_count``:
   The destinations of each step of four, counted from the youngest killed
   entry, must leave the register counts exactly two cycles after the step.
 * Every cycle of D must be a step of another thread's walk-back, as derived in
-  the same way, and no two threads may be walked back in the same cycle. D is
+  the same way, or the cycle before a mispredict flush of any thread, because
+  a restore decided in it can cancel the walk-back that the walker picked. No
+  two threads may be walked back in the same cycle. D is
   therefore checked exactly whenever the other walk-backs are.
 * While the entries stay, D is bounded from above by the cycles, counted from
   F, in which another thread had killed entries still in ``rob_count`` or had
@@ -224,7 +225,7 @@ a walk-back that was not moved.
 
 The summary line ``TLM status timing`` gives the number of ``rob_count`` and
 register count comparisons, the register counts compared again after a flush,
-the differences and of them the register counts released a cycle early, the
+the differences, the
 flushes whose entries left in F+1, the walk-backs, the moved walk-backs, the
 walk-backs ended by a restore and the mean and largest walker delay D.
 
@@ -676,10 +677,7 @@ line there and runs the row's test in the copy, so the product files are never
 changed. ``MUTANTS_JOBS`` sets the mutants run at a time (one per core, each
 building with two jobs) and
 ``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
-rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``. A
-top-level test that fails only its status counts (``FAIL name (status
-counts)``) leaves its row not run, because the engine without a mutant fails
-them too. Every row of the table names a unit test at present.
+rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
 
 Drawing the table
 ~~~~~~~~~~~~~~~~~

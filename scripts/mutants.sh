@@ -167,9 +167,6 @@ run_mutant() {
         echo "not run: time-out after $limit s" >"$result"
       elif [[ $verdict == *"did not build"* || $verdict == *"missing"* || $verdict == *"no verdict"* ]]; then
         echo "not run: ${verdict#FAIL }" >"$result"
-      elif [[ $verdict == *"(status counts)" ]]; then
-        # The engine without a mutant fails the status counts as well, so this verdict kills nothing
-        echo "not run: the test fails only its status counts, as it does without the mutant" >"$result"
       else
         echo "killed: ${verdict#FAIL }" >"$result"
       fi

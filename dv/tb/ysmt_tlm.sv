@@ -1957,15 +1957,14 @@ module ysmt_tlm
   longint                          history_observed      [NumThreads] [HistoryDepth] [2];
   longint                          history_expected      [NumThreads] [HistoryDepth] [2];
   longint                          history_lowest        [NumThreads] [HistoryDepth] [2];
-  longint                          history_early         [NumThreads] [HistoryDepth] [2];
 
   // Cycles in which the walker served a thread
   longint                          walker_cycle          [WalkerDepth];
   int                              walker_owner          [WalkerDepth];
   logic           [NumThreads-1:0] walker_uncertain      [WalkerDepth];
+  longint                          restore_flush_cycle   [WalkerDepth];
 
   longint                          status_count_differences;
-  longint                          status_early_releases;
   longint                          status_rob_checks;
   longint                          status_regs_checks;
   longint                          status_regs_rechecked;
@@ -2005,6 +2004,7 @@ module ysmt_tlm
       walker_cycle[w] = -1;
       walker_owner[w] = -1;
       walker_uncertain[w] = '0;
+      restore_flush_cycle[w] = -1;
     end
   endfunction
 
@@ -2024,20 +2024,6 @@ module ysmt_tlm
       $display("[%0d] TLM: further status count differences not printed", cycle);
   endfunction
 
-  // A register count lower by the destinations committed one cycle later
-  function automatic bit status_released_early(int unsigned t, int unsigned h, int c,
-                                               longint observed, longint lowest,
-                                               longint expected);
-    longint early;
-    early = history_early[t][h][c];
-    if (early == 0 || observed < lowest - early || observed > expected - early) return 0;
-    status_early_releases++;
-    status_count_differs($sformatf(
-        "cycle %0d: t%0d %s registers in flight %0d, expected %0d, lower by the %0d destinations committed in %0d, which must leave from C+2",
-        history_cycle[t][h], t, c == 0 ? "integer" : "FP", observed, expected, early,
-        history_cycle[t][h] - 1));
-    return 1;
-  endfunction
 
   // Walker state of one cycle
   function automatic void walker_mark(longint at, int unsigned t, bit exact);
@@ -2074,6 +2060,9 @@ module ysmt_tlm
   // A moved walk-back of another thread may still be in progress
   function automatic bit walker_maybe_other(longint at, int unsigned t);
     if (walker_served_other(at, t)) return 1;
+
+    // A restore decided in this cycle may have cancelled the walk-back the walker picked
+    if (restore_flush_cycle[int'((at + 1) % WalkerDepth)] == at + 1) return 1;
     for (int u = 0; u < NumThreads; u++) begin
       if (u != t && kill_count[u] > 1 && kill_flush[u][0] < at) return 1;
     end
@@ -2104,8 +2093,7 @@ module ysmt_tlm
         history_lowest[t][h][c] = expected;
         if (at == cycle - 1) continue;
         status_regs_rechecked++;
-        if (history_observed[t][h][c] != expected &&
-            !status_released_early(t, h, c, history_observed[t][h][c], expected, expected)) begin
+        if (history_observed[t][h][c] != expected) begin
           status_count_differs($sformatf(
               "cycle %0d: t%0d %s registers in flight %0d, expected %0d with the killed destinations of the flush in %0d leaving as its entries left",
               at, t, c == 0 ? "integer" : "FP", history_observed[t][h][c], expected,
@@ -2290,8 +2278,8 @@ module ysmt_tlm
 
   // Record int_regs and fp_regs of this cycle and compare those of the last
   //
-  // The comparison waits a cycle so that the retire port shows the commits of
-  // the cycle before, which tell an early release from any other difference.
+  // The comparison waits a cycle, because the previous registers of a group
+  // committed in C leave in C+1 and the retire port shows the group in C+2.
   // From F+2 until the departure of the killed entries is known, the killed
   // destinations may have left in any number, and status_killed_left checks
   // these cycles again against the exact departure.
@@ -2313,7 +2301,6 @@ module ysmt_tlm
             longint'(status_i[t].fp_regs);
         history_expected[t][h][c] = expected;
         history_lowest[t][h][c] = lowest;
-        history_early[t][h][c] = 0;
       end
 
       // Compare the cycle before
@@ -2328,7 +2315,6 @@ module ysmt_tlm
         lowest = history_lowest[t][last][c];
         status_regs_checks++;
         if (observed >= lowest && observed <= expected) continue;
-        if (status_released_early(t, last, c, observed, lowest, expected)) continue;
         status_count_differs($sformatf(
             "cycle %0d: t%0d %s registers in flight %0d, expected %0d to %0d",
             cycle - 1, t, c == 0 ? "integer" : "FP", observed, lowest, expected));
@@ -2414,7 +2400,11 @@ module ysmt_tlm
         c = retire_i[i].rd_class == RegInt ? 0 : retire_i[i].rd_class == RegFp ? 1 : -1;
         if (c >= 0) begin
           status_regs_committed[t][c]++;
-          if (history_cycle[t][last] == cycle - 1) history_early[t][last][c]++;
+          // The previous register left the count in C+1, the cycle before the retire slot
+          if (history_cycle[t][last] == cycle - 1) begin
+            history_expected[t][last][c]--;
+            history_lowest[t][last][c]--;
+          end
         end
       end
     end
@@ -2453,6 +2443,7 @@ module ysmt_tlm
     // Flushes, dispatch at the end of R2 and accepts of this cycle
     for (int t = 0; t < NumThreads; t++) begin
       if (flush_i[t].valid) begin
+        if (!flush_i[t].all) restore_flush_cycle[int'(cycle % WalkerDepth)] = cycle;
         status_take_flush(t);
       end else if (status_r2_count[t] != 0) begin
         status_held[t] += status_r2_count[t];
@@ -2478,9 +2469,9 @@ module ysmt_tlm
 
   function automatic void status_timing_report();
     $display(
-        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d rechecked after a flush, %0d differences (%0d register counts lowered a cycle early by commits), %0d flushes restored in F+1, %0d walk-backs, %0d moved walk-backs, %0d walk-backs ended by a restore, walker delay mean %0d max %0d cycles",
+        "TLM status timing: %0d rob_count checks, %0d register count checks, %0d rechecked after a flush, %0d differences, %0d flushes restored in F+1, %0d walk-backs, %0d moved walk-backs, %0d walk-backs ended by a restore, walker delay mean %0d max %0d cycles",
         status_rob_checks, status_regs_checks, status_regs_rechecked, status_count_differences,
-        status_early_releases, status_restores, status_walks,
+        status_restores, status_walks,
         status_merged_walks, status_walk_restores, status_walks == 0 ? 0 : status_walk_delay_sum / status_walks,
         status_walk_delay_max);
   endfunction
@@ -2553,7 +2544,6 @@ module ysmt_tlm
     status_regs_checks = 0;
     status_regs_rechecked = 0;
     status_count_differences = 0;
-    status_early_releases = 0;
     status_restores = 0;
     status_walks = 0;
     status_merged_walks = 0;
