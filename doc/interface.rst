@@ -517,7 +517,8 @@ When requests meet
                                                          branch and is killed by the flush
    Commit and mispredict of one thread in one cycle      The branch can retire, nothing younger of the thread does
    Two mispredicts of one thread in flight               The older one wins. A walk-back in progress is retargeted
-                                                         to the older branch
+                                                         to the older branch, or ends when the older branch holds
+                                                         a checkpoint, which is then restored
    Two threads flushing in one cycle                     Both flushes are broadcast. Walk-backs are served one at a
                                                          time in round-robin order
    A flush of T while another thread takes the last      Independent. The other thread gets the register, and T's
@@ -585,10 +586,17 @@ ceil(K/4) cycles.
    ================================  ==========================================================
    Event                             Change of ``status_o[T]``
    ================================  ==========================================================
+   Group of n micro-ops taken in R1  ``rob_count`` is n higher from R1+2, after the dispatch
+                                     at the end of R2. The destinations of the group count
+                                     in ``int_regs`` and ``fp_regs`` from R1+1, because
+                                     their registers leave the free list in R1
+   Flush of T in R2 of its group     The group is squashed and never counts in ``rob_count``.
+                                     Its destinations leave ``int_regs`` and ``fp_regs``
+                                     from F+1
    Commit of n entries in C          ``rob_count`` is n lower from C, two cycles before the
                                      group appears on the retire port. The previous
                                      registers of the committed destinations leave
-                                     ``int_regs`` and ``fp_regs`` from C+2
+                                     ``int_regs`` and ``fp_regs`` from C+1
    Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
    Issue port presentation in S+1    ``issued`` counts it from S+2
    Flush with a checkpoint restore   The K killed entries leave ``rob_count`` from F+1, and
@@ -605,7 +613,11 @@ A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
 eight. Every other flush, including every flush with ``all`` set, walks back.
 A second flush of a thread that is still walking back moves the walk-back to
-the new boundary, which adds its entries to the same walk-back.
+the new boundary, which adds its entries to the same walk-back. When the second
+flush is a mispredict whose branch holds a checkpoint, the checkpoint is
+restored and the walk-back ends. The killed entries of both flushes then leave
+``rob_count`` together in F+1 of the second flush, and every one of their
+destinations has left ``int_regs`` and ``fp_regs`` by its F+2.
 
 Registers
 ---------

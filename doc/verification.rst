@@ -107,8 +107,7 @@ cycle of a killed micro-op illegal, as the specification requires.
                         in flight, retired and issued counts equal the model's. A drained thread
                         holds no queue entries and no registers. ``rob_count``, ``int_regs``,
                         ``fp_regs``, ``retired`` and ``issued`` of every thread are predicted
-                        and compared in every cycle, as described below (the first three fail
-                        a test only with ``+tlm_status_counts``)
+                        and compared in every cycle, as described below
    Replay               Only a load whose ``LoadConflict`` was applied is presented again, from
                         S+7, and any other second presentation fails, with its own message when
                         the micro-op lies outside the cones of the loads that missed or
@@ -167,53 +166,68 @@ Status timing
 The model predicts ``rob_count``, the register counts, ``retired`` and
 ``issued`` of every thread from the ports alone, with the delays of the status
 timing table in the interface, and compares them in every cycle of every test.
-A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch at the end of R2,
-unless a flush of the thread in R2 squashes it. A commit shows on the retire
-port one cycle after it has left ``rob_count``, so the status of cycle Y is
-compared in Y+1, when the retire port of Y+1 is known. ``retired`` must count
-every retire slot without ``trap`` from the next cycle, and ``issued`` every
-issue port presentation from the next cycle.
+A difference in ``retired`` or ``issued`` fails the test at once, like every
+other error of the model. A difference in ``rob_count``, ``int_regs`` or
+``fp_regs`` is printed as ``TLM status count differs`` and fails the test at
+its end, but does not stop it, so that the other checks still run to the end
+of the test. The final line then reads ``FAIL name (status counts)`` when
+nothing else failed.
+
+A group taken in R1 is counted in ``rob_count`` from R1+2, after its dispatch
+at the end of R2, and its destinations in ``int_regs`` and ``fp_regs`` from
+R1+1. A flush of the thread in R2 squashes the group, so it never enters
+``rob_count`` and its destinations leave the register counts from F+1. A
+commit in C leaves ``rob_count`` in C but shows on the retire port only in C+2,
+so the ``rob_count`` of cycle Y is compared in Y+2, when every commit up to Y
+is known. The previous registers of the micro-ops on the retire port left the
+register counts in the cycle before (C+1), so the register counts of cycle X
+are compared in X+1, when the retire port shows the commits of X-1.
+``retired`` must count every retire
+slot without ``trap`` from the next cycle, and ``issued`` every issue port
+presentation from the next cycle.
 
 K is taken as the entries of the thread from the flush boundary to its last
-dispatched micro-op. The ports show neither whether a mispredicted branch
-holds a checkpoint nor which thread the walker serves, so the model checks
-the killed entries as follows:
+dispatched micro-op. The ports do not show whether a mispredicted branch holds
+a checkpoint, so the model learns the kind of recovery from the cycle in which
+the K entries leave ``rob_count``:
 
-* A full flush must keep its K entries in ``rob_count`` up to and including
-  F+ceil(K/4), and they must all leave in one cycle.
-* A mispredict flush is accepted as a restore when its K entries leave exactly
-  in F+1, and otherwise it is checked as a walk-back.
-* D is bounded from above by the cycles, counted from F, in which another
-  thread had killed entries still in ``rob_count`` or had flushed in the two
-  cycles before. The entries must have left by F+1+ceil(K/4) plus that bound.
-* A second flush of a thread before its killed entries have left adds its
-  entries to them, and the earliest cycle is counted from the first flush.
+* A mispredict flush whose entries leave exactly in F+1 is a restore. Its
+  destinations must then leave the register counts exactly in F+2.
+* Any other departure is a walk-back, which must come no earlier than
+  F+1+ceil(K/4). The walker delay D is derived from the departure cycle L as
+  L-F-1-ceil(K/4), so the walk-back stepped in the ceil(K/4) cycles before L.
+  The destinations of each step of four, counted from the youngest killed
+  entry, must leave the register counts exactly two cycles after the step.
+* Every cycle of D must be a step of another thread's walk-back, as derived in
+  the same way, or the cycle before a mispredict flush of any thread, because
+  a restore decided in it can cancel the walk-back that the walker picked. No
+  two threads may be walked back in the same cycle. D is
+  therefore checked exactly whenever the other walk-backs are.
+* While the entries stay, D is bounded from above by the cycles, counted from
+  F, in which another thread had killed entries still in ``rob_count`` or had
+  flushed in the two cycles before. The test fails when the entries are still
+  counted after F+1+ceil(K/4) plus that bound.
+* A mispredict flush of a thread whose earlier killed entries have not left
+  may restore a checkpoint and end the walk-back. All killed entries must then
+  leave exactly in F+1 of the mispredict, and the register counts must be
+  exact again from its F+2.
+* Any other second flush of a thread before its killed entries have left moves
+  the walk-back. The specification does not give the steps of a moved walk-back,
+  so only its bounds are checked: all entries leave in one cycle, no earlier
+  than F+1+ceil(K/4) counted from the first flush with the entries of both.
+  Any cycle of it can then count towards the walker delay of another thread.
 
-The checkpoint of a branch and the exact value of D are therefore not checked.
-
-The model counts the destinations of a group in ``int_regs`` and ``fp_regs``
-from R1+2, as for ``rob_count``. The specification does not give this delay,
-and the engine counts them earlier, so the register comparison still differs
-from the first group on and needs the delay from the specification. The
-destinations of the micro-ops on the retire port leave them in the same
-cycle (C+2). They are compared exactly in every cycle, except while the
-destinations of killed entries are being freed. From F+2 until the cycle after
-the killed entries have left ``rob_count``, the count must lie between the
-value with and without those destinations, because the walker frees them step
-by step and the model does not know its steps. From then on the comparison is
-exact again, so a restore must free them all in F+2.
-
-A difference in ``retired`` or ``issued`` fails the test. A difference in
-``rob_count``, ``int_regs`` or ``fp_regs`` fails it only when you give
-``+tlm_status_counts``, and is otherwise counted and the first five are
-printed. The reason is that the engine lowers ``rob_count`` in the commit
-cycle C, two cycles before the group appears on the retire port, where the
-specification gives C+1. This differs in about one comparison in ten and
-would fail every test until the engine or the specification is changed.
+Until the departure is known, the register counts are compared against a
+range, because the killed destinations may have left in any number from F+2
+on. The model keeps the counts of every cycle and compares them exactly once
+the entries have left, from F+1 up to the cycle before, for a restore and for
+a walk-back that was not moved.
 
 The summary line ``TLM status timing`` gives the number of ``rob_count`` and
-register count comparisons, the differences, the flushes whose entries left
-in F+1, the walk-backs and the mean and largest delay beyond F+1+ceil(K/4).
+register count comparisons, the register counts compared again after a flush,
+the differences, the
+flushes whose entries left in F+1, the walk-backs, the moved walk-backs, the
+walk-backs ended by a restore and the mean and largest walker delay D.
 
 Running the tests
 -----------------
@@ -402,6 +416,8 @@ always hit, because load misses and bank conflicts need the replay unit.
    ``mt4_same_program``              One program on four threads, each in its own region
    ``mt4_walker_shared``             Walk-backs of several threads, so a thread waits for the walker
                                      while another's recovery runs (review finding 1)
+   ``mt4_traps_walker``              Traps and mispredicts on four threads, whose full flushes walk
+                                     back at once, so the walker delay of a thread is not zero
    ``mt4_div_progress``,             Divides of four threads, within the progress bound (review
    ``mt4_muldiv``                    finding 9)
    ``mt_flush_select_s11`` to        Wrong-path loads, multiplies and FP micro-ops that are ready when

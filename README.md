@@ -179,12 +179,16 @@ are listed in `dv/tests/known_failures.list` and below.
   flight flushed, mispredicted or had taken its whole group in the cycle
   before. It checks that a missed head load sets the miss throttle but not the
   16-cycle hold after the load completes.
-- The reference model checks the `retired` and `issued` timing of the status
-  port in every test. Its prediction of `rob_count`, `int_regs` and `fp_regs`
-  counts its differences but fails a test only with `+tlm_status_counts`. It
-  still takes the commit decrement one cycle late (C+1, where the interface
-  chapter now gives C), and the restore and walk-back timing has not been
-  confirmed against the engine.
+- The reference model checks every count of the status port in every cycle
+  of every top-level test with the timing of the interface chapter.
+- Among the first 100 top-level tests no thread waits for the walker, so the
+  walker delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
+  flush either restored a checkpoint or killed no dispatched entry, so it has
+  no walk-back at all. `mt4_traps_walker` was added for this and reaches a
+  walker delay of up to 4 cycles in 24 walk-backs, which the reference model
+  derives and checks exactly. A walk-back moved by a second flush is checked
+  only within bounds, and none ran. One walk-back was ended by the restore of a later mispredict
+  (`back_to_back_mispredict_nocp`), which the interface chapter now states.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
