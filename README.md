@@ -174,21 +174,29 @@ are listed in `dv/tests/known_failures.list` and below.
   micro-ops in flight is renamed is not counted. The specification therefore
   gives no absolute bound in dynamic mode: a thread waits as long as the others
   keep fewer micro-ops in flight than it holds (longest wait 344 cycles, in
-  `mt_double_flush_last_reg_s22`, `make test`). The checker cannot see which thread was chosen in a cycle in which none is
-  renamed, so it excuses such a cycle when a thread with no more micro-ops in
+  `mt_double_flush_last_reg_s22`, `make test`). The checker cannot see which
+  thread was chosen in a cycle in which none is renamed, so it excuses such a cycle when a thread with no more micro-ops in
   flight flushed, mispredicted or had taken its whole group in the cycle
   before. It checks that a missed head load sets the miss throttle but not the
   16-cycle hold after the load completes.
 - The reference model checks every count of the status port in every cycle
-  of every top-level test with the timing of the interface chapter.
-- Among the first 100 top-level tests no thread waits for the walker, so the
-  walker delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
+  of every top-level test with the timing of the interface chapter. Among the
+  first 100 top-level tests no thread waits for the walker, so the walker
+  delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
   flush either restored a checkpoint or killed no dispatched entry, so it has
   no walk-back at all. `mt4_traps_walker` was added for this and reaches a
   walker delay of up to 4 cycles in 24 walk-backs, which the reference model
   derives and checks exactly. A walk-back moved by a second flush is checked
-  only within bounds, and none ran. One walk-back was ended by the restore of a later mispredict
-  (`back_to_back_mispredict_nocp`), which the interface chapter now states.
+  only within bounds, and none ran. One walk-back was ended by the restore of
+  a later mispredict (`back_to_back_mispredict_nocp`), which the interface
+  chapter now states.
+- The timing changes of the commit cluster add three rare cases: a row past a
+  truncation is freed one cycle later, the walker pauses a thread's walk-back
+  in the cycle a restore of that thread is decided (also when a head event of
+  the cycle drops the restore), and a walker pick that a restore cancels loses
+  the cycle. Only the reorder-buffer unit test reaches them. No top-level test
+  does, so their effect on the status timing (the walker delay D) is checked
+  by the reference model's rules but was never exercised.
 - The full flush that follows a committed store within two cycles (design
   review case 13) is specified and modelled but not yet hit by a test.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
