@@ -116,11 +116,11 @@ the verification plan and the design review table.
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Rename bandwidth, four threads of independent micro-ops (half ALU, a quarter loads, an eighth stores, an eighth multiplies), loads hitting, 10,000 cycles | at least 3.5 per cycle | 4.000 per cycle | `make test` (`mt_rename_bandwidth`) |
-| Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.34% | `make test` (`mt_fairness_identical`) |
-| Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 15 cycles, in `mt4_replay_random_s81`) | `make test` (reference model) |
-| Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,191 samples | `make test` (`replay_storm_progress`) |
-| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 99.7% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
-| Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,232 issues) | `make test` (`replay_rate_four_threads`) |
+| Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.37% | `make test` (`mt_fairness_identical`) |
+| Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 16 cycles, in `mt4_replay_random_s93`) | `make test` (reference model) |
+| Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,850 samples | `make test` (`replay_storm_progress`) |
+| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 101.0% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
+| Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,290 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
 | Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -2035 ps (reorder buffer row release) | `make synth-engine` |
