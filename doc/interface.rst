@@ -65,15 +65,15 @@ Front-end channel
 
 There is one channel per thread.
 
-=====================  ===  =========  ================================================
-Port                   Dir  Width      Description
-=====================  ===  =========  ================================================
-``fe_valid_i[T]``      in   1          A group is presented
-``fe_count_i[T]``      in   3          Micro-ops in the group, 1 to 4
-``fe_group_i[T][i]``   in   fe_uop_t   Micro-op i of the group, slot 0 oldest
-``fe_accept_o[T]``     out  3          Micro-ops taken from the front of the group
-``redirect_o[T]``      out  redirect_t Fetch redirect
-=====================  ===  =========  ================================================
+=====================  ===  ==========  ================================================
+Port                   Dir  Width       Description
+=====================  ===  ==========  ================================================
+``fe_valid_i[T]``      in   1           A group is presented
+``fe_count_i[T]``      in   3           Micro-ops in the group, 1 to 4
+``fe_group_i[T][i]``   in   fe_uop_t    Micro-op i of the group, slot 0 oldest
+``fe_accept_o[T]``     out  3           Micro-ops taken from the front of the group
+``redirect_o[T]``      out  redirect_t  Fetch redirect
+=====================  ===  ==========  ================================================
 
 The engine takes ``fe_accept_o[T]`` micro-ops from the front of the group in
 the same cycle (R1). The value depends on ``fe_valid_i``, ``fe_count_i`` and
@@ -175,13 +175,13 @@ cycle on, presents the path that starts at ``pc``.
 
 .. table:: ``redirect_t``
 
-   ========  ===============  ====================================================
-   Field     Width            Meaning
-   ========  ===============  ====================================================
-   ``valid`` 1                Redirect this cycle
-   ``kind``  redirect_kind_e  Reason, see below
-   ``pc``    64               First pc of the new path
-   ========  ===============  ====================================================
+   =========  ===============  ====================================================
+   Field      Width            Meaning
+   =========  ===============  ====================================================
+   ``valid``  1                Redirect this cycle
+   ``kind``   redirect_kind_e  Reason, see below
+   ``pc``     64               First pc of the new path
+   =========  ===============  ====================================================
 
 .. table:: Redirect kinds
 

@@ -53,60 +53,67 @@ the totals, the worst paths and the cells of every unit.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ==================
-   Figure                              Result
-   ==================================  ==================
-   Cells, standard cells and macros    621,783
-   Register-file macros                23
-   Flops                               53,447
-   Area, macros included               80,243 um^2
-   Worst slack, register to register   -2035 ps
-   Worst slack, input to register      -1073 ps
-   Worst slack, register to output     1257 ps
-   Worst slack, input to output        845 ps
-   Total negative slack                -763,324 ps
-   Synthesis run time                  6,347 s
-   Synthesis peak memory               2,139 MiB
-   Timing run time                     1,333 s
-   Timing peak memory                  2,731 MiB
-   ==================================  ==================
+   ==================================  ============  ============  ============
+   Figure                              Run A         Run B         Run C
+   ==================================  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633
+   Register-file macros                23            23            23
+   Flops                               53,447        54,834        54,970
+   Area, macros included (um^2)        80,243        82,594        82,643
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps
+   Failing endpoints of the 5,000      1,487         1,555         68
+   worst
+   Synthesis run time                  6,347 s       5,059 s       5,061 s
+   Timing run time                     1,333 s       1,759 s       1,068 s
+   ==================================  ============  ============  ============
 
-The run took 6,347 s of synthesis on a machine shared with other jobs (load
-about 20 on eight cores), so Yosys had well under one core. It was made before
-selective replay, the per-thread shares and the allocation-mask change were
-merged, so you should run ``make synth-engine`` again to get the figures of the
-current design.
+Each column is one run of ``make synth-engine`` on a different design:
 
-.. table:: Ten worst register-to-register paths, ``make synth-engine``
+* Run A was made before selective replay, the per-thread shares and the
+  allocation-mask change of the free lists.
+* Run B has selective replay, the shares and the allocation masks, and none of
+  the timing changes of the architecture chapter.
+* Run C has the first four timing changes of the commit cluster (the commit
+  event off the recovery paths, the log trim without the pop, the registered
+  row release and the registered head rows). It does not have the walker
+  thread picked from registers or the replay counter margins.
 
-   ====  ===========  ====================  ==============================  ==========================================
-   No.   Slack (ps)   From                  To                              Units crossed, in order
-   ====  ===========  ====================  ==============================  ==========================================
-   1     -2035        ``u_rob/head_q``      ``u_rob/free_rows_q``           rob, rob_commit, recovery, rob
-   2     -1317        ``u_rob/head_q``      ``u_rob/owner_valid_q``         rob, rob_commit, recovery, rob
-   3     -1005        ``u_rob/head_q``      ``u_recovery/walk_q``           rob, rob_commit, recovery, rob, recovery
-   4     -860         ``u_rob/head_q``      ``u_rob/tail_q``                rob, rob_commit, recovery, rob
-   5     -844         ``u_rob/head_q``      ``u_rob/sq_next_q``             rob, rob_commit, recovery, rob
-   6     -532         ``u_rob/head_q``      ``u_recovery/walk_ptr_q``       rob, rob_commit, recovery
-   7     -500         ``u_rob/head_q``      ``u_recovery/log_seq_q``        rob, rob_commit, recovery
-   8     -500         ``u_rob/head_q``      ``u_recovery/log_target_q``     rob, rob_commit, recovery
-   9     -381         ``u_rob/head_q``      ``u_recovery/limit_valid_q``    rob, rob_commit, recovery
-   10    -309         ``u_rob/head_q``      ``u_recovery/walk_pending_q``   rob, rob_commit, recovery
-   ====  ===========  ====================  ==============================  ==========================================
+Every run shared the machine with other jobs (load about 20 on eight cores),
+so Yosys had well under one core. The peak memory was 2,300 MiB in synthesis
+and 2,800 MiB in timing.
 
-Every path is listed once per pair of start and end registers, and every unit
-named here is inside ``u_commit_recovery``. 1,487 of the 5,000 worst register
-endpoints miss the clock. All ten paths start at the head pointers of the
-reorder buffer and pass the commit choice. Among those 5,000 endpoints the only
-other pairs of start and end unit are the reorder buffer to commit (112 ps of
-slack) and the checkpoints to the two free lists (886 ps), so no path from the
-wakeup buses, the load status, commit into rename or the allowances into
-admission is among them.
+.. table:: Ten worst register-to-register paths of run B
 
-The worst register-to-register path runs through four units of the commit
-cluster in one cycle.
+   ====  ===========  ==========================  ==============================  ==========================================
+   No.   Slack (ps)   From                        To                              Units crossed, in order
+   ====  ===========  ==========================  ==============================  ==========================================
+   1     -2158        ``u_rob/head_q``            ``u_rob/free_rows_q``           rob, rob_commit, recovery, rob
+   2     -1331        ``u_rob/head_q``            ``u_rob/owner_valid_q``         rob, rob_commit, recovery, rob
+   3     -994         ``u_rob/head_q``            ``u_recovery/walk_q``           rob, rob_commit, recovery, rob, recovery
+   4     -869         ``u_rob/head_q``            ``u_rob/tail_q``                rob, rob_commit, recovery, rob
+   5     -855         ``u_rob/head_q``            ``u_rob/sq_next_q``             rob, rob_commit, recovery, rob
+   6     -538         ``u_rob/head_q``            ``u_recovery/log_target_q``     rob, rob_commit, recovery
+   7     -538         ``u_rob/head_q``            ``u_recovery/log_seq_q``        rob, rob_commit, recovery
+   8     -535         ``u_rob/head_q``            ``u_recovery/walk_ptr_q``       rob, rob_commit, recovery
+   9     -435         ``u_rob/head_q``            ``u_recovery/limit_valid_q``    rob, rob_commit, recovery
+   10    -386         ``u_recovery/flush_q``      ``u_replay/throttled_q``        recovery, replay, issue_stage, replay
+   ====  ===========  ==========================  ==============================  ==========================================
 
-.. table:: Worst engine path, ``make synth-engine``
+Every path is listed once per pair of start and end registers. The first nine
+start at the head pointers of the reorder buffer and pass the commit choice,
+as in run A. The tenth is new with selective replay and ends on the replay
+throttle. Among the 5,000 worst endpoints the only other failing pair of
+units is the reorder buffer to recovery. The worst input path (``cpl_i`` to
+``u_rob/free_rows_q``) ends on the same row release.
+
+The worst path of runs A and B runs through four units of the commit cluster
+in one cycle. The arrivals below are those of run A.
+
+.. table:: Worst engine path of run A
 
    ======================================  ============  ==========================================
    Unit                                    Leaves at     Work
@@ -122,42 +129,70 @@ cluster in one cycle.
                                                          (``free_rows_q``)
    ======================================  ============  ==========================================
 
-The 40 worst endpoints are the free-row count and the row owner bits of the
-reorder buffer, which the truncation clears. The commit cluster has since been
-changed to take the commit choice off this path, as listed in the timing table
-of the architecture chapter, and the commit cluster run below gives its
-figures.
+The timing changes of the architecture chapter take the commit choice off the
+walker, the truncation and the limits, and start the row release and the
+free-row count from flops. In run C no path of the commit cluster fails. Its
+worst register path has 389 ps of slack (``u_recovery/flush_q`` to
+``u_recovery/walk_q``), and its worst input path misses by 16 ps (``cpl_i`` to
+``u_recovery/walk_q``). That input path is the one that the walker thread picked
+from registers removes. Its cluster run gives 747 ps of input slack after the
+change (commit cluster run below).
 
-The report lists the cells, area and flops of every unit instance. The run
-that gave the table below was started before the allocation-mask change, so
-its free lists are the earlier form (the integer one has 71,010 cells in the
-later form, in its unit run).
+.. table:: Ten worst register-to-register paths of run C
 
-.. table:: Cells per unit, ``make synth-engine``
+   ====  ===========  ===========================  ================================  ==================================
+   No.   Slack (ps)   From                         To                                Units crossed, in order
+   ====  ===========  ===========================  ================================  ==================================
+   1     -474         ``u_replay/apply_q``         ``u_replay/throttled_q``          replay, issue_stage, replay
+   2     -261         ``u_replay/apply_q``         ``u_replay/level_q``              replay, issue_stage, replay
+   3     157          ``u_regs/mode_static_q``     ``u_dispatch/rotate_q``           regs, partition, dispatch
+   4     178          ``u_regs/mode_static_q``     ``u_dispatch/sel_thread_q``       regs, partition, dispatch
+   5     232          ``u_regs/mode_static_q``     ``u_dispatch/sel_valid_q``        regs, partition, dispatch
+   6     291          ``u_replay/apply_q``         ``u_replay/issue_count_q``        replay, issue_stage, replay
+   7     389          ``u_recovery/flush_q``       ``u_recovery/walk_q``             recovery, rob, recovery, rob,
+                                                                                     recovery
+   8     445          ``u_replay/apply_q``         ``u_replay/replayed_q``           replay, issue_stage, replay
+   9     469          ``u_rob/head_q``             ``u_rob_commit/rec_sq_idx_o``     rob, rob_commit, rob, rob_commit
+   10    476          ``u_regs/mode_static_q``     ``u_partition/rob_allow_o``       regs, partition
+   ====  ===========  ===========================  ================================  ==================================
+
+The 68 failing endpoints of run C are all replay counters (``throttled_q`` and
+``level_q``). The replay unit now compares the counts of the cycle with margins
+taken from registers, which the schedule cluster run below gives as 766 ps of
+register slack. The ALU wakeup buses, which cross from the selects into rename
+and back into the queues and are timed only by the engine run, are not among
+the 5,000 worst endpoints.
+
+The report lists the cells, area and flops of every unit instance. The table
+below comes from run C.
+
+.. table:: Cells per unit, run C of ``make synth-engine``
 
    ===========================================  ========  ===========  =======  ======
    Unit instance                                Cells     Area (um^2)  Flops    Macros
    ===========================================  ========  ===========  =======  ======
-   ``u_commit_recovery.u_rob``                  163,749   22,119       14,314   12
-   ``u_rename_dispatch.u_int_free_list``        76,632    9,769        7,275    0
-   ``u_rename_dispatch.u_fp_free_list``         59,115    7,489        5,483    0
-   ``u_schedule.u_iq0``                         58,653    7,732        6,112    0
-   ``u_schedule.u_mq``                          43,797    5,883        4,462    0
-   ``u_rename_dispatch.u_map_table``            43,681    4,896        2,016    0
-   ``u_rename_dispatch.u_int_busy_table``       34,037    3,575        1,024    0
-   ``u_schedule.u_iq1``                         30,050    4,060        3,044    0
-   ``u_schedule.u_fq``                          28,096    3,792        3,009    0
-   ``u_rename_dispatch.u_fp_busy_table``        26,079    2,722        768      0
-   ``u_rename_dispatch.u_rename``               24,602    2,648        889      0
-   ``u_commit_recovery.u_recovery``             11,205    1,638        2,055    0
-   ``u_rename_dispatch.u_dispatch``             4,704     555          128      0
-   ``u_commit_recovery.u_retire``               4,858     637          562      0
-   ``u_regs``                                   3,612     556          817      0
-   ``u_schedule.u_issue_stage``                 2,960     471          758      0
-   ``u_rename_dispatch.u_checkpoint``           2,818     1,280        291      11
-   ``u_commit_recovery.u_rob_commit``           1,772     243          246      0
-   ``u_schedule.u_wakeup``                      1,356     177          194      0
-   Whole engine                                 621,783   80,243       53,447   23
+   ``u_commit_recovery.u_rob``                  165,972   22,597       14,706   12
+   ``u_rename_dispatch.u_int_free_list``        69,928    9,029        7,275    0
+   ``u_schedule.u_iq0``                         59,538    7,818        6,112    0
+   ``u_rename_dispatch.u_fp_free_list``         53,652    6,906        5,483    0
+   ``u_schedule.u_mq``                          45,352    6,096        4,494    0
+   ``u_rename_dispatch.u_map_table``            43,757    4,862        2,016    0
+   ``u_rename_dispatch.u_int_busy_table``       36,750    3,900        1,024    0
+   ``u_schedule.u_iq1``                         30,819    4,179        3,044    0
+   ``u_schedule.u_fq``                          28,687    3,892        3,009    0
+   ``u_rename_dispatch.u_fp_busy_table``        27,884    2,942        768      0
+   ``u_rename_dispatch.u_rename``               24,377    2,620        889      0
+   ``u_rename_dispatch.u_partition``            12,299    1,388        157      0
+   ``u_commit_recovery.u_recovery``             11,399    1,648        2,055    0
+   ``u_regs``                                   6,766     987          1,321    0
+   ``u_commit_recovery.u_retire``               4,859     637          562      0
+   ``u_rename_dispatch.u_dispatch``             4,810     570          174      0
+   ``u_schedule.u_issue_stage``                 3,049     485          779      0
+   ``u_rename_dispatch.u_checkpoint``           2,829     1,281        291      11
+   ``u_schedule.u_replay``                      2,614     366          353      0
+   ``u_commit_recovery.u_rob_commit``           1,921     263          270      0
+   ``u_schedule.u_wakeup``                      1,367     177          188      0
+   Whole engine                                 638,633   82,643       54,970   23
    ===========================================  ========  ===========  =======  ======
 
 The queue rows include their select units. The areas include the macros.
@@ -186,7 +221,7 @@ design with the changes of that row and the rows above it.
 
 .. table:: Results of ``SYNTH_TOP=ysmt_commit_recovery make synth-engine``
 
-   ==============================  ===========  ===========  ===================================
+   ==============================  ===========  ===========  ==========================================
    Design                          Register to  Input to     Worst path
                                    register     register
    ==============================  ===========  ===========  ==========================================

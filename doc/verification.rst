@@ -348,52 +348,52 @@ are on and every test ends with the drain check.
 
 .. table:: Top-level tests
 
-   ================================  =====================================================================
-   Test                              What it covers
-   ================================  =====================================================================
-   ``alu_chain``                     Dependent ALU chains, back-to-back wakeup
-   ``rv64im_classes``                Every RV64IM class, fences and CSR accesses
-   ``load_store``                    Loads and stores of every width, forwarding through memory
-   ``muldiv``                        Multiplies and divides, divider idle handshake
-   ``fp_moves``                      FP loads, stores, moves and sign injection
-   ``data_loops``                    Loops over data, branch prediction at loop ends
-   ``traps``                         Environment calls, breakpoints, misaligned accesses, trap return
-   ``data_loops_mispredict``         Mispredicts with front-end gaps
-   ``load_store_misses``             Load misses, refills and bank conflicts
-   ``traps_mispredict``              Traps mixed with mispredicts and misses
-   ``head_mispredict_cp``            A branch at the head resolves mispredicted with completed
-                                     wrong-path work behind it, with a checkpoint
-   ``head_mispredict_nocp``          The same with eight older unresolved branches, so the
-                                     branch has no checkpoint and recovery walks back
-   ``back_to_back_mispredict_cp``    Mispredicts taken while the next groups sit in R1 and R2,
-                                     registers back to their reset count after the drain
-   ``back_to_back_mispredict_nocp``  The same on a branch-dense program that exhausts checkpoints
-   ``mispredict_long_run``           A long random program with frequent mispredicts, registers
-                                     back to their reset count after the drain
-   ``mispredict_long_run_s12``       A random program of about 10,000 instructions with frequent
-                                     mispredicts and no front-end gaps
-   ``last_free_registers``           A long divide chain at the head with many independent writes,
-                                     so the thread reaches its register limit
-   ``double_write_mispredict_slot2`` A group that writes one register twice with a mispredict in
-                                     its third slot
-   ``checkpoint_exhaustion``         A branch-dense thread that runs out of checkpoints
-   ``store_then_full_flush``         A trap and a refetch right after a store commits, the store
-                                     must survive and be read back
-   ``div_behind_mul``                A divide behind a stream of multiplies, within the progress bound
-   ``store_stream_credits``          More consecutive stores than the store queue holds
-   ``replay_shadow_mispredict``      Load replay shadows that span a mispredict of the same thread
-   ``wfi_park_wake``                 WFI parks the thread, the testbench wakes it over APB
-   ``reset_mid_traffic``             Reset in mid-traffic, restart from the start pc, APB access
-                                     in the first cycle after reset
-   ``reset_mid_mispredicts``         Reset in mid-traffic during mispredicts and misses
-   ``reset_mid_branches``            A one-cycle reset in mid-traffic during mispredicts and gaps
-   ``first_cycle_after_reset``       A group presented in the first cycle after reset
-   ``random_s1`` to ``random_s8``    Random programs on fixed seeds with mispredicts, gaps, misses,
-                                     conflicts and divide latencies
-   ``random_only_addi``,             Random programs restricted to one kind of instruction,
-   ``random_only_ld_sd``,            to localize a failure
+   ==================================  =====================================================================
+   Test                                What it covers
+   ==================================  =====================================================================
+   ``alu_chain``                       Dependent ALU chains, back-to-back wakeup
+   ``rv64im_classes``                  Every RV64IM class, fences and CSR accesses
+   ``load_store``                      Loads and stores of every width, forwarding through memory
+   ``muldiv``                          Multiplies and divides, divider idle handshake
+   ``fp_moves``                        FP loads, stores, moves and sign injection
+   ``data_loops``                      Loops over data, branch prediction at loop ends
+   ``traps``                           Environment calls, breakpoints, misaligned accesses, trap return
+   ``data_loops_mispredict``           Mispredicts with front-end gaps
+   ``load_store_misses``               Load misses, refills and bank conflicts
+   ``traps_mispredict``                Traps mixed with mispredicts and misses
+   ``head_mispredict_cp``              A branch at the head resolves mispredicted with completed
+                                       wrong-path work behind it, with a checkpoint
+   ``head_mispredict_nocp``            The same with eight older unresolved branches, so the
+                                       branch has no checkpoint and recovery walks back
+   ``back_to_back_mispredict_cp``      Mispredicts taken while the next groups sit in R1 and R2,
+                                       registers back to their reset count after the drain
+   ``back_to_back_mispredict_nocp``    The same on a branch-dense program that exhausts checkpoints
+   ``mispredict_long_run``             A long random program with frequent mispredicts, registers
+                                       back to their reset count after the drain
+   ``mispredict_long_run_s12``         A random program of about 10,000 instructions with frequent
+                                       mispredicts and no front-end gaps
+   ``last_free_registers``             A long divide chain at the head with many independent writes,
+                                       so the thread reaches its register limit
+   ``double_write_mispredict_slot2``   A group that writes one register twice with a mispredict in
+                                       its third slot
+   ``checkpoint_exhaustion``           A branch-dense thread that runs out of checkpoints
+   ``store_then_full_flush``           A trap and a refetch right after a store commits, the store
+                                       must survive and be read back
+   ``div_behind_mul``                  A divide behind a stream of multiplies, within the progress bound
+   ``store_stream_credits``            More consecutive stores than the store queue holds
+   ``replay_shadow_mispredict``        Load replay shadows that span a mispredict of the same thread
+   ``wfi_park_wake``                   WFI parks the thread, the testbench wakes it over APB
+   ``reset_mid_traffic``               Reset in mid-traffic, restart from the start pc, APB access
+                                       in the first cycle after reset
+   ``reset_mid_mispredicts``           Reset in mid-traffic during mispredicts and misses
+   ``reset_mid_branches``              A one-cycle reset in mid-traffic during mispredicts and gaps
+   ``first_cycle_after_reset``         A group presented in the first cycle after reset
+   ``random_s1`` to ``random_s8``      Random programs on fixed seeds with mispredicts, gaps, misses,
+                                       conflicts and divide latencies
+   ``random_only_addi``,               Random programs restricted to one kind of instruction,
+   ``random_only_ld_sd``,              to localize a failure
    ``random_only_div``
-   ================================  =====================================================================
+   ==================================  =====================================================================
 
 Multi-thread tests
 ------------------
@@ -405,39 +405,39 @@ always hit, because load misses and bank conflicts need the replay unit.
 
 .. table:: Multi-thread tests
 
-   ================================  =====================================================================
-   Test                              What it covers
-   ================================  =====================================================================
-   ``mt2_random``, ``mt4_random``,   Two and four random programs with mispredicts and front-end gaps
+   ==================================  =====================================================================
+   Test                                What it covers
+   ==================================  =====================================================================
+   ``mt2_random``, ``mt4_random``,     Two and four random programs with mispredicts and front-end gaps
    ``mt4_random_long``
-   ``mt2_directed``,                 Directed cases side by side, alone and mixed with random programs
+   ``mt2_directed``,                   Directed cases side by side, alone and mixed with random programs
    ``mt4_directed``,
    ``mt4_directed_random``
-   ``mt4_same_program``              One program on four threads, each in its own region
-   ``mt4_walker_shared``             Walk-backs of several threads, so a thread waits for the walker
-                                     while another's recovery runs (review finding 1)
-   ``mt4_traps_walker``              Traps and mispredicts on four threads, whose full flushes walk
-                                     back at once, so the walker delay of a thread is not zero
-   ``mt4_div_progress``,             Divides of four threads, within the progress bound (review
-   ``mt4_muldiv``                    finding 9)
-   ``mt_flush_select_s11`` to        Wrong-path loads, multiplies and FP micro-ops that are ready when
-   ``mt_flush_select_s13``           their thread flushes, while other threads run at their register
-                                     limit and consume new registers at once (review finding 4)
-   ``mt_double_flush_last_reg``,     Two threads flushing in one cycle while a third takes the last
-   ``mt_double_flush_last_reg_s22``  free register
-   ``mt_eligibility_fq``             Thread 0 can admit nothing, because its FP micro-ops find the FP
-                                     queue full of other threads' micro-ops waiting on long divides.
-                                     Thread 3 runs integer code and keeps at least half of the rename
-                                     rate it has alone (review finding 16)
-   ``mt_park_wake``                  Thread 1 parked and woken over APB while the others run, every
-                                     stream still matching its reference
-   ``mt_kill_start``                 Thread 2 killed and started over APB. Its status counts drain to
-                                     zero, it runs again from its start pc, and the others still match
-   ``mt_irq_one_thread``             An interrupt of thread 2 while the others run
-   ``mt_irq_parked``                 An interrupt wakes a thread parked over APB
-   ``mt_rename_bandwidth``           Rename bandwidth target, see below
-   ``mt_fairness_identical``         Fairness target for identical threads, see below
-   ================================  =====================================================================
+   ``mt4_same_program``                One program on four threads, each in its own region
+   ``mt4_walker_shared``               Walk-backs of several threads, so a thread waits for the walker
+                                       while another's recovery runs (review finding 1)
+   ``mt4_traps_walker``                Traps and mispredicts on four threads, whose full flushes walk
+                                       back at once, so the walker delay of a thread is not zero
+   ``mt4_div_progress``,               Divides of four threads, within the progress bound (review
+   ``mt4_muldiv``                      finding 9)
+   ``mt_flush_select_s11`` to          Wrong-path loads, multiplies and FP micro-ops that are ready when
+   ``mt_flush_select_s13``             their thread flushes, while other threads run at their register
+                                       limit and consume new registers at once (review finding 4)
+   ``mt_double_flush_last_reg``,       Two threads flushing in one cycle while a third takes the last
+   ``mt_double_flush_last_reg_s22``    free register
+   ``mt_eligibility_fq``               Thread 0 can admit nothing, because its FP micro-ops find the FP
+                                       queue full of other threads' micro-ops waiting on long divides.
+                                       Thread 3 runs integer code and keeps at least half of the rename
+                                       rate it has alone (review finding 16)
+   ``mt_park_wake``                    Thread 1 parked and woken over APB while the others run, every
+                                       stream still matching its reference
+   ``mt_kill_start``                   Thread 2 killed and started over APB. Its status counts drain to
+                                       zero, it runs again from its start pc, and the others still match
+   ``mt_irq_one_thread``               An interrupt of thread 2 while the others run
+   ``mt_irq_parked``                   An interrupt wakes a thread parked over APB
+   ``mt_rename_bandwidth``             Rename bandwidth target, see below
+   ``mt_fairness_identical``           Fairness target for identical threads, see below
+   ==================================  =====================================================================
 
 The reference logs have no interrupts, so an interrupt ends the comparison of
 its thread. The testbench then checks the interrupt slot (``trap`` and ``intr``
