@@ -86,21 +86,19 @@ testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
 default). On the reorder buffer test this builds the largest file four times
 faster than `-Os`, while its runs take three times longer.
 
-The last full run of `.ci/run` from a clean clone was pinned to two cores of
-an eight-core machine that other builds kept busy (a load average of about 22).
-It passed in 4164 s, with the targets below side by side. It has not been
-repeated on eight free cores, so CI is not yet shown to meet the ten minutes it
-aims at.
+The last full run of `.ci/run` from a clean clone, with an empty HOME, ran on
+eight cores while two engine syntheses used two more (load about 4). It passed
+in 1189 s, about 20 minutes, twice the ten minutes CI aims at.
 
 | CI step | Started after | Time |
 |---|---|---|
-| Packages and Spike | 0 s | 36 s |
-| `make lint` (low priority) | 36 s | 555 s |
-| `make elab` (low priority) | 591 s | 1227 s |
-| `make test-top` | 36 s | 1764 s, of which 1483 s building the testbench |
-| `make test-unit` (low priority) | 36 s | 2818 s |
-| `make mutants MUTANTS_SET=ci` (low priority) | 2854 s | 1310 s, 15 rows, all killed |
-| Whole run | | 4164 s |
+| Packages and Spike | 0 s | 19 s |
+| `make lint` (low priority) | 19 s | 61 s |
+| `make elab` (low priority) | 80 s | 227 s |
+| `make test-top` | 19 s | 270 s, 101 passed and the 2 known failures |
+| `make test-unit` (low priority) | 19 s | 593 s, 5 testbenches passed |
+| `make mutants MUTANTS_SET=ci` (low priority) | 612 s | 577 s, 15 rows, all killed |
+| Whole run | | 1189 s |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -123,7 +121,7 @@ the verification plan and the design review table.
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,290 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
-| Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -2035 ps (reorder buffer row release) | `make synth-engine` |
+| Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -474 ps (replay throttle counters, run C, before the replay counter change) | `make synth-engine` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
@@ -133,12 +131,18 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- Timing at 320 MHz has not been closed. `make synth-engine` gives a worst
-  register-to-register slack of -2035 ps before placement, on the path from the
-  reorder-buffer head through commit and recovery to the row release
-  (doc/synthesis.rst). That run was made before selective replay and shares
-  were merged and has not been repeated. The rename and schedule clusters were
-  run on their own since (doc/synthesis.rst). The design has not been laid out.
+- Timing at 320 MHz is not shown closed on the whole engine. The last engine
+  run with a result (run C of `make synth-engine`, doc/synthesis.rst) misses
+  by 474 ps before placement on the replay throttle counters, and one input
+  path misses by 16 ps into the walker. Both paths were changed after that run
+  (replay counter margins, walker thread picked from registers), and the
+  cluster runs of the schedule and commit clusters meet the clock with
+  766 ps and 404 ps of register slack (`SYNTH_TOP=<cluster> make
+  synth-engine`). The engine has not been run again with those changes. The
+  design has not been laid out.
+- CI takes about 20 minutes (README table above), twice the ten minutes it aims
+  at. The unit testbenches, built without optimization, and the CI mutants
+  after them are the longest chain.
 - The coverage and formal targets do not exist yet.
 - Mutants: the table holds 30 rows (26 of the first draw, whose other four
   lines were rewritten by the replay and share changes, and four of a second
