@@ -417,8 +417,9 @@ Layout plan
 -----------
 
 The stock OpenROAD flow takes a block whole up to 40,000 cells. The engine has
-621,783 cells, more than fifteen times that, so it cannot be laid out whole. The plan that the cell count implies
-is a layout unit by unit, with every unit a block of its own run from one
+638,633 cells in run C of ``make synth-engine``, about sixteen times that, so
+it cannot be laid out whole. The plan that the cell count implies is a layout
+unit by unit, with every unit a block of its own run from one
 config and one SDC, and the clusters and the top assembled from the finished
 blocks. The engine run keeps the hierarchy for this reason, and its unit table
 gives the size of each block.
