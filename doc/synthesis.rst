@@ -53,23 +53,23 @@ the totals, the worst paths and the cells of every unit.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============
-   Figure                              Run A         Run B         Run C
-   ==================================  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633
-   Register-file macros                23            23            23
-   Flops                               53,447        54,834        54,970
-   Area, macros included (um^2)        80,243        82,594        82,643
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps
-   Failing endpoints of the 5,000      1,487         1,555         68
+   ==================================  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D
+   ==================================  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755
+   Register-file macros                23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s
-   Timing run time                     1,333 s       1,759 s       1,068 s
-   ==================================  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s
+   ==================================  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
@@ -81,9 +81,11 @@ Each column is one run of ``make synth-engine`` on a different design:
   event off the recovery paths, the log trim without the pop, the registered
   row release and the registered head rows). It does not have the walker
   thread picked from registers or the replay counter margins.
+* Run D is the design of this release, with every timing change of the
+  architecture chapter. It meets 3.125 ns before placement on every path.
 
-Every run shared the machine with other jobs (load about 20 on eight cores),
-so Yosys had well under one core. The peak memory was 2,300 MiB in synthesis
+Runs A to C shared the machine with other jobs (load about 20 on eight cores),
+so Yosys had well under one core. Run D had a lightly loaded machine. The peak memory was 2,300 MiB in synthesis
 and 2,800 MiB in timing.
 
 .. table:: Ten worst register-to-register paths of run B
@@ -163,10 +165,33 @@ register slack. The ALU wakeup buses, which cross from the selects into rename
 and back into the queues and are timed only by the engine run, are not among
 the 5,000 worst endpoints.
 
-The report lists the cells, area and flops of every unit instance. The table
-below comes from run C.
+In run D no path fails. Its worst path runs from the front-end group
+(``fe_group_i``, an engine input with the 625 ps budget) to the rotating
+pointer of the thread choice, with 22 ps of slack. The worst register path,
+with 283 ps, runs from the partition unit's R2 state to the same pointer.
 
-.. table:: Cells per unit, run C of ``make synth-engine``
+.. table:: Ten worst register-to-register paths of run D
+
+   ====  ===========  ===============================  ==================================  ==================================
+   No.   Slack (ps)   From                             To                                  Units crossed, in order
+   ====  ===========  ===============================  ==================================  ==================================
+   1     283          ``u_partition/r2_valid_q``       ``u_dispatch/rotate_q``             partition, dispatch
+   2     301          ``u_partition/r2_valid_q``       ``u_dispatch/sel_thread_q``         partition, dispatch
+   3     343          ``u_partition/r2_valid_q``       ``u_dispatch/sel_valid_q``          partition, dispatch
+   4     470          ``u_rob/head_q``                 ``u_rob_commit/rec_sq_idx_o``       rob, rob_commit, rob, rob_commit
+   5     485          ``u_rob/head_q``                 ``u_rob_commit/commit_release_o``   rob, rob_commit, rob, rob_commit
+   6     493          ``u_rob/head_q``                 ``u_rob_commit/rec_cause_o``        rob, rob_commit, rob, rob_commit
+   7     516          ``u_rob/head_q``                 ``u_rob_commit/rec_dst_o``          rob, rob_commit, rob, rob_commit
+   8     527          ``u_rob/head_q``                 ``u_rob_commit/rec_dst_arch_o``     rob, rob_commit, rob, rob_commit
+   9     544          ``u_rob/head_q``                 ``u_rob_commit/rec_store_o``        rob, rob_commit, rob, rob_commit
+   10    555          ``u_recovery/flush_q``           ``u_replay/issue_count_q``          recovery, replay, issue_stage,
+                                                                                           replay
+   ====  ===========  ===============================  ==================================  ==================================
+
+The report lists the cells, area and flops of every unit instance. The table
+below comes from run D.
+
+.. table:: Cells per unit, run D of ``make synth-engine``
 
    ===========================================  ========  ===========  =======  ======
    Unit instance                                Cells     Area (um^2)  Flops    Macros
@@ -182,17 +207,17 @@ below comes from run C.
    ``u_schedule.u_fq``                          28,687    3,892        3,009    0
    ``u_rename_dispatch.u_fp_busy_table``        27,884    2,942        768      0
    ``u_rename_dispatch.u_rename``               24,377    2,620        889      0
-   ``u_rename_dispatch.u_partition``            12,299    1,388        157      0
-   ``u_commit_recovery.u_recovery``             11,399    1,648        2,055    0
+   ``u_rename_dispatch.u_partition``            12,213    1,384        157      0
+   ``u_commit_recovery.u_recovery``             11,636    1,675        2,055    0
    ``u_regs``                                   6,766     987          1,321    0
    ``u_commit_recovery.u_retire``               4,859     637          562      0
-   ``u_rename_dispatch.u_dispatch``             4,810     570          174      0
+   ``u_rename_dispatch.u_dispatch``             4,753     567          174      0
    ``u_schedule.u_issue_stage``                 3,049     485          779      0
    ``u_rename_dispatch.u_checkpoint``           2,829     1,281        291      11
-   ``u_schedule.u_replay``                      2,614     366          353      0
+   ``u_schedule.u_replay``                      3,642     476          353      0
    ``u_commit_recovery.u_rob_commit``           1,921     263          270      0
    ``u_schedule.u_wakeup``                      1,367     177          188      0
-   Whole engine                                 638,633   82,643       54,970   23
+   Whole engine                                 639,755   82,773       54,970   23
    ===========================================  ========  ===========  =======  ======
 
 The queue rows include their select units. The areas include the macros.
@@ -417,7 +442,7 @@ Layout plan
 -----------
 
 The stock OpenROAD flow takes a block whole up to 40,000 cells. The engine has
-638,633 cells in run C of ``make synth-engine``, about sixteen times that, so
+639,755 cells in run D of ``make synth-engine``, about sixteen times that, so
 it cannot be laid out whole. The plan that the cell count implies is a layout
 unit by unit, with every unit a block of its own run from one
 config and one SDC, and the clusters and the top assembled from the finished

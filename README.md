@@ -121,7 +121,7 @@ the verification plan and the design review table.
 | Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,290 issues) | `make test` (`replay_rate_four_threads`) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
-| Worst register-to-register slack of the whole engine, before placement | 0 ps or more | -474 ps (replay throttle counters, run C, before the replay counter change) | `make synth-engine` |
+| Worst slack of the whole engine, before placement, 639,755 cells | 0 ps or more | 22 ps (`fe_group_i` to the thread choice), 283 ps register to register, no failing path | `make synth-engine` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
@@ -131,15 +131,11 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- Timing at 320 MHz is not shown closed on the whole engine. The last engine
-  run with a result (run C of `make synth-engine`, doc/synthesis.rst) misses
-  by 474 ps before placement on the replay throttle counters, and one input
-  path misses by 16 ps into the walker. Both paths were changed after that run
-  (replay counter margins, walker thread picked from registers), and the
-  cluster runs of the schedule and commit clusters meet the clock with
-  766 ps and 404 ps of register slack (`SYNTH_TOP=<cluster> make
-  synth-engine`). The engine has not been run again with those changes. The
-  design has not been laid out.
+- Timing at 320 MHz is met by the whole engine before placement only
+  (`make synth-engine`, run D in doc/synthesis.rst): ideal clock, no wires,
+  the slow corner only, hold not checked. Its worst path, 22 ps, starts at the
+  front-end group input under the assumed 625 ps input budget. The design has
+  not been laid out, and `make pnr` does not exist yet.
 - CI takes about 20 minutes (README table above), twice the ten minutes it aims
   at. The unit testbenches, built without optimization, and the CI mutants
   after them are the longest chain.
