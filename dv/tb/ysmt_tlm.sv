@@ -2383,6 +2383,14 @@ module ysmt_tlm
   endfunction
 
   // Predict and compare the status counts
+  // Compare one event counter of the status port, and follow the engine after a difference
+  function automatic longint status_counter_check(int unsigned t, string name,
+                                                  logic [31:0] seen, longint expected);
+    if (seen == 32'(expected)) return expected;
+    fail($sformatf("cycle %0d: t%0d %s %0d, expected %0d", cycle, t, name, seen, 32'(expected)));
+    return longint'(seen);
+  endfunction
+
   function automatic void status_timing_step();
     longint retires[NumThreads];
     int unsigned ring;
@@ -2409,22 +2417,16 @@ module ysmt_tlm
       end
     end
     for (int t = 0; t < NumThreads; t++) begin
-      if (status_i[t].retired != 32'(status_retired[t])) begin
-        fail($sformatf("cycle %0d: t%0d retired %0d, expected %0d", cycle, t, status_i[t].retired,
-                       32'(status_retired[t])));
-        status_retired[t] = longint'(status_i[t].retired);
-      end
+      status_retired[t] = status_counter_check(t, "retired", status_i[t].retired,
+                                               status_retired[t]);
       status_retired[t] += retires[t];
       status_committed[t] += retires[t];
     end
 
     // Issued count, one cycle after the presentation
     for (int t = 0; t < NumThreads; t++) begin
-      if (status_i[t].issued != 32'(status_issued[t])) begin
-        fail($sformatf("cycle %0d: t%0d issued %0d, expected %0d", cycle, t, status_i[t].issued,
-                       32'(status_issued[t])));
-        status_issued[t] = longint'(status_i[t].issued);
-      end
+      status_issued[t] = status_counter_check(t, "issued", status_i[t].issued,
+                                              status_issued[t]);
     end
     for (int p = 0; p < NumIssuePorts; p++) begin
       if (issue_i[p].valid && issue_i[p].uop.thread < NumThreads)
