@@ -227,10 +227,12 @@ with their reason.
 Unit chapters
 -------------
 
-.. toctree::
-   :maxdepth: 1
+Each cluster has a chapter of its own, and synthesis has another:
 
-   units/rename
-   units/commit
-   units/schedule
-   synthesis
+* "Rename and dispatch" describes the thread choice, admission, the shares,
+  the map tables, the free lists, the busy tables and the checkpoints.
+* "Commit and recovery" describes the reorder buffer, completions, commit, the
+  miss throttle, recovery, the walk-back and thread control.
+* "Schedule" describes the issue queues, select, wakeup, the issue timing and
+  selective replay.
+* "Synthesis and timing" gives the synthesis runs, the timing and the layout.

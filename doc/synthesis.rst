@@ -276,7 +276,7 @@ mapping from run to run. The last row meets 3.125 ns with 404 ps to spare. Its
 worst path is the commit read of the chosen thread into the commit record, and
 the worst input path (747 ps of slack) runs from ``dispatch_i`` to the free-row
 count.
-=======
+
 Cluster runs
 ------------
 

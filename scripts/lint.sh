@@ -43,6 +43,30 @@ run "verilator synthesis harness" verilator --lint-only -Wall "${waivers[@]}" -I
   --top-module ysmt_syn_iq0_loop rtl/ysmt_pkg.sv rtl/ysmt_select.sv rtl/ysmt_issue_queue.sv \
   syn/ysmt_syn_iq0_loop.sv
 
+# Read every chapter with docutils and stop at the first warning
+docs_python=""
+for candidate in python3 /usr/bin/python3; do
+  if "$candidate" -c 'import docutils' 2>/dev/null; then
+    docs_python=$candidate
+    break
+  fi
+done
+if [ -z "$docs_python" ]; then
+  echo "lint: docutils is not installed" >build/lint/docutils.log
+  false &
+  names+=("docutils:$!")
+else
+  run docutils "$docs_python" -c '
+import sys
+import docutils.core
+for path in sys.argv[1:]:
+    print("docutils: reading " + path)
+    with open(path, encoding="utf-8") as source:
+        docutils.core.publish_doctree(source.read(), source_path=path,
+                                      settings_overrides={"halt_level": 2, "report_level": 2})
+' doc/*.rst doc/units/*.rst
+fi
+
 # Report the checks in order
 status=0
 for entry in "${names[@]}"; do
