@@ -23,7 +23,7 @@ test-top:
 	bash dv/scripts/run_top.sh
 
 mutants:
-	MUTANTS_SET=$(MUTANTS_SET) bash scripts/mutants.sh
+	bash scripts/mutants.sh
 
 model:
 	bash model/run.sh

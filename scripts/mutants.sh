@@ -2,8 +2,7 @@
 # Run the mutants of the mutant table
 #
 # Usage: scripts/mutants.sh [ID ...]
-# MUTANTS_SET=ci runs the rows of the CI set, MUTANTS_SET=all (the default)
-# every row. MUTANTS_JOBS mutants run at a time (one per core), each building
+# Without IDs every row runs. MUTANTS_JOBS mutants run at a time (one per core), each building
 # with two jobs, and MUTANTS_TIMEOUT limits one mutant's test in seconds (1800).
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -12,7 +11,6 @@ root=$PWD
 source scripts/build_env.sh
 
 table=dv/mutants/mutants.tsv
-set_name=${MUTANTS_SET:-all}
 jobs=${MUTANTS_JOBS:-$YSMT_JOBS}
 limit=${MUTANTS_TIMEOUT:-1800}
 out=build/mutants
@@ -24,23 +22,14 @@ if [ ! -f "$table" ]; then
   log "ERROR: $table missing"
   exit 1
 fi
-case $set_name in
-  ci | all) ;;
-  *)
-    log "ERROR: MUTANTS_SET must be ci or all, not $set_name"
-    exit 1
-    ;;
-esac
 mkdir -p "$out"
 
 # Read the rows of the chosen set
 declare -a ids files lines olds news tests statuses
-while IFS=$'\t' read -r id file line kind old new operator test set status reason; do
+while IFS=$'\t' read -r id file line kind old new operator test status reason; do
   [[ -z $id || $id == \#* || $id == id ]] && continue
   if [ $# -gt 0 ]; then
     [[ " $* " == *" $id "* ]] || continue
-  elif [ "$set_name" = ci ] && [ "$set" != ci ]; then
-    continue
   fi
   ids+=("$id")
   files+=("$file")
@@ -54,7 +43,7 @@ if [ ${#ids[@]} -eq 0 ]; then
   log "ERROR: no row selected"
   exit 1
 fi
-log "${#ids[@]} mutants of set $set_name, $jobs at a time, limit $limit s"
+log "${#ids[@]} mutants, $jobs at a time, limit $limit s"
 
 # Spike is needed by the top-level tests only, and every copy shares one install
 if printf '%s\n' "${tests[@]}" | grep -q '^top:'; then

@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
 # Draw mutant lines and faults into the mutant table
 #
-# Usage: scripts/mutants_draw.sh [COUNT [DRAW]]
+# Usage: scripts/mutants_draw.sh [COUNT [DRAW [FILE:ROWS ...]]]
 # The first draw writes dv/mutants/mutants.tsv. A later draw needs its own
 # DRAW name and only appends rows on lines that are not in the table yet.
+# FILE:ROWS draws the given number of rows from each named file instead.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export LC_ALL=C
 
 count=${1:-30}
 draw=${2:-first}
+shift $(($# < 2 ? $# : 2))
+quotas=("$@")
 table=dv/mutants/mutants.tsv
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
@@ -19,18 +22,16 @@ stream() {
   openssl enc -aes-256-ctr -pbkdf2 -nosalt -pass pass:"ysmt-mutants-$1" </dev/zero 2>/dev/null
 }
 
-# Test and CI set of each unit
+# Test of each unit
 unit_test() {
   case $1 in
-    ysmt_free_list) echo "unit:free_list ci" ;;
-    ysmt_rename | ysmt_map_table | ysmt_busy_table | ysmt_checkpoint | ysmt_ram_1r1w) echo "unit:rename ci" ;;
-    ysmt_dispatch | ysmt_rename_dispatch) echo "unit:rename after:dispatch" ;;
-    ysmt_rob | ysmt_rob_commit) echo "unit:rob ci" ;;
-    ysmt_recovery | ysmt_retire | ysmt_commit_recovery) echo "unit:rob after:commit_recovery" ;;
-    ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule | ysmt_replay) echo "unit:issue_queue ci" ;;
-    ysmt_partition) echo "unit:rename ci" ;;
-    ysmt_regs) echo "unit:regs ci" ;;
-    ysmt_engine) echo "top:mt4_random after:engine" ;;
+    ysmt_free_list) echo "unit:free_list" ;;
+    ysmt_rename | ysmt_map_table | ysmt_busy_table | ysmt_checkpoint | ysmt_ram_1r1w) echo "unit:rename" ;;
+    ysmt_dispatch | ysmt_rename_dispatch | ysmt_partition) echo "unit:rename" ;;
+    ysmt_rob | ysmt_rob_commit | ysmt_recovery | ysmt_retire | ysmt_commit_recovery) echo "unit:rob" ;;
+    ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule | ysmt_replay) echo "unit:issue_queue" ;;
+    ysmt_regs) echo "unit:regs" ;;
+    ysmt_engine) echo "top:mt4_random" ;;
     *) echo "unknown unit $1" >&2 && exit 1 ;;
   esac
 }
@@ -60,30 +61,77 @@ fi
 awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $5) in taken)' \
   "$work/taken.tsv" "$work/candidates.tsv" >"$work/open.tsv"
 
-# Draw half of the lines from control logic and half from data, with the
-# same number of lines for every operator. The rows left over when COUNT is
-# not a multiple of ten go to operators drawn from the draw's own stream.
+# Draw half of the lines from control logic and half from data
 if [ $((count % 2)) -ne 0 ]; then
   echo "mutants_draw: COUNT must be even"
   exit 1
 fi
-per_pair=$((count / 10))
-extra=$(((count / 2) % 5))
 : >"$work/drawn.tsv"
-for kind in control data; do
-  extra_operators=" $(printf '%s\n' invert swap offbyone drop stuck |
-    shuf -n "$extra" --random-source=<(stream "$draw-$kind-operators") | tr '\n' ' ')"
-  for operator in invert swap offbyone drop stuck; do
-    lines_wanted=$per_pair
-    [[ $extra_operators == *" $operator "* ]] && lines_wanted=$((per_pair + 1))
-    [ "$lines_wanted" -eq 0 ] && continue
-    awk -F'\t' -v kind="$kind" -v operator="$operator" '$3 == kind && $4 == operator' "$work/open.tsv" |
-      sort -t$'\t' -k1,1 -k2,2n |
-      awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $2) in taken)' \
-        "$work/drawn.tsv" - |
-      shuf -n "$lines_wanted" --random-source=<(stream "$draw-$kind-$operator") >>"$work/drawn.tsv"
+if [ ${#quotas[@]} -eq 0 ]; then
+  # Same number of lines for every operator. The rows left over when COUNT is
+  # not a multiple of ten go to operators drawn from the draw's own stream.
+  per_pair=$((count / 10))
+  extra=$(((count / 2) % 5))
+  for kind in control data; do
+    extra_operators=" $(printf '%s\n' invert swap offbyone drop stuck |
+      shuf -n "$extra" --random-source=<(stream "$draw-$kind-operators") | tr '\n' ' ')"
+    for operator in invert swap offbyone drop stuck; do
+      lines_wanted=$per_pair
+      [[ $extra_operators == *" $operator "* ]] && lines_wanted=$((per_pair + 1))
+      [ "$lines_wanted" -eq 0 ] && continue
+      awk -F'\t' -v kind="$kind" -v operator="$operator" '$3 == kind && $4 == operator' "$work/open.tsv" |
+        sort -t$'\t' -k1,1 -k2,2n |
+        awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $2) in taken)' \
+          "$work/drawn.tsv" - |
+        shuf -n "$lines_wanted" --random-source=<(stream "$draw-$kind-$operator") >>"$work/drawn.tsv"
+    done
   done
-done
+else
+  # Each file gives half of its rows to each kind. The odd rows of the files
+  # take their kinds from the draw's stream, half of them control.
+  : >"$work/slots.txt"
+  : >"$work/odd.txt"
+  total=0
+  for quota in "${quotas[@]}"; do
+    file=${quota%:*}
+    rows=${quota##*:}
+    if [ ! -f "$file" ] || ! [[ $rows =~ ^[1-9][0-9]*$ ]]; then
+      echo "mutants_draw: $quota is not FILE:ROWS of an RTL file"
+      exit 1
+    fi
+    total=$((total + rows))
+    for ((index = 0; index < rows / 2; index++)); do
+      printf '%s\tcontrol\n%s\tdata\n' "$file" "$file" >>"$work/slots.txt"
+    done
+    [ $((rows % 2)) -eq 1 ] && echo "$file" >>"$work/odd.txt"
+  done
+  if [ "$total" -ne "$count" ]; then
+    echo "mutants_draw: the rows of the files add up to $total, not $count"
+    exit 1
+  fi
+  odd_count=$(wc -l <"$work/odd.txt")
+  shuf --random-source=<(stream "$draw-kinds") "$work/odd.txt" |
+    awk -v half=$((odd_count / 2)) '{print $0 "\t" (NR <= half ? "control" : "data")}' >>"$work/slots.txt"
+
+  # Pick an operator that has an open line, then the line
+  slot=0
+  while IFS=$'\t' read -r file kind; do
+    slot=$((slot + 1))
+    awk -F'\t' -v file="$file" -v kind="$kind" '$1 == file && $3 == kind' "$work/open.tsv" |
+      awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $2) in taken)' \
+        "$work/drawn.tsv" - | sort -t$'\t' -k2,2n -k4,4 >"$work/slot.tsv"
+    operator=$(for name in invert swap offbyone drop stuck; do
+      awk -F'\t' -v operator="$name" '$4 == operator {found = 1} END {exit !found}' "$work/slot.tsv" &&
+        echo "$name"
+    done | shuf -n 1 --random-source=<(stream "$draw-$slot-operator"))
+    if [ -z "$operator" ]; then
+      echo "mutants_draw: no open $kind line in $file"
+      exit 1
+    fi
+    awk -F'\t' -v operator="$operator" '$4 == operator' "$work/slot.tsv" |
+      shuf -n 1 --random-source=<(stream "$draw-$slot-line") >>"$work/drawn.tsv"
+  done <"$work/slots.txt"
+fi
 if [ "$(wc -l <"$work/drawn.tsv")" -ne "$count" ]; then
   echo "mutants_draw: fewer than $count open lines"
   exit 1
@@ -93,17 +141,17 @@ fi
 mkdir -p "$(dirname "$table")"
 if [ ! -f "$table" ]; then
   {
-    echo "# Mutant table, drawn by scripts/mutants_draw.sh and run by scripts/mutants.sh"
-    printf 'id\tfile\tline\tkind\told\tnew\toperator\ttest\tset\tstatus\treason\n'
+    echo "# Mutant table: deliberate one-line test bugs, drawn by scripts/mutants_draw.sh and applied to copies of the tree by scripts/mutants.sh"
+    printf 'id\tfile\tline\tkind\told\tnew\toperator\ttest\tstatus\treason\n'
   } >"$table"
 fi
 echo "#draw $draw" >>"$table"
 id=$next_id
 while IFS=$'\t' read -r file line kind operator old new; do
   name=$(printf 'm%02d' "$id")
-  read -r test set <<<"$(unit_test "$(basename "$file" .sv)")"
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$file" "$line" "$kind" "$old" "$new" \
-    "$operator" "$test" "$set" drawn "" >>"$table"
+  test=$(unit_test "$(basename "$file" .sv)")
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$file" "$line" "$kind" "$old" "$new" \
+    "$operator" "$test" drawn "" >>"$table"
   echo "mutants_draw: $name $file:$line $kind $operator"
   id=$((id + 1))
 done <"$work/drawn.tsv"
