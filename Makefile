@@ -4,8 +4,6 @@ SHELL := /bin/bash
 
 .PHONY: all lint elab test test-unit test-top mutants model clean
 
-MUTANTS_SET ?= all
-
 all: lint elab test
 
 lint:
