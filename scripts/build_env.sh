@@ -14,6 +14,11 @@ export YSMT_JOBS
 # about four times longer to compile
 export YSMT_UNIT_OPT=${YSMT_UNIT_OPT:--O0}
 
+# Unit models are written in small C++ files, each compiled on its own. A
+# model whose RTL differs in one module, as a mutant's does, then takes most of
+# its objects from the compiler cache.
+export YSMT_UNIT_SPLIT=${YSMT_UNIT_SPLIT:---output-groups 0 --output-split 5000 --output-split-cfuncs 5000}
+
 # Compiler cache for the C++ that Verilator writes, when ccache is installed
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache

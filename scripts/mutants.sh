@@ -2,8 +2,10 @@
 # Run the mutants of the mutant table
 #
 # Usage: scripts/mutants.sh [ID ...]
-# Without IDs every row runs. MUTANTS_JOBS mutants run at a time (one per core), each building
-# with two jobs, and MUTANTS_TIMEOUT limits one mutant's test in seconds (1800).
+# Without IDs every row runs. MUTANTS_JOBS mutants run at a time (YSMT_JOBS by
+# default), each building with two jobs, and MUTANTS_TIMEOUT limits one
+# mutant's test in seconds (1800). A test unit:NAME:PART,PART runs the named
+# parts of the unit test only.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -43,6 +45,10 @@ if [ ${#ids[@]} -eq 0 ]; then
   log "ERROR: no row selected"
   exit 1
 fi
+if [ "$(awk -F'\t' '$9 == "waived"' "$table" | wc -l)" -gt 2 ]; then
+  log "ERROR: more than two rows of $table are waived"
+  exit 1
+fi
 log "${#ids[@]} mutants, $jobs at a time, limit $limit s"
 
 # Spike is needed by the top-level tests only, and every copy shares one install
@@ -63,7 +69,7 @@ run_mutant() {
   local old=${olds[$index]} new=${news[$index]} test=${tests[$index]}
   local dir=$out/$id
   local result=$out/$id.result
-  local current found count indent status
+  local current found count indent status begin=$SECONDS
 
   # Fresh copy of the sources with their times, so that nothing is rebuilt early
   rm -rf "$dir"
@@ -100,11 +106,11 @@ run_mutant() {
   fi
   diff "$file" "$dir/$file" >"$dir.diff"
 
-  # The mutated design must compile on its own for its test to count. The check
+  # The mutated module must compile on its own for its test to count. The check
   # runs beside the test, and its verdict is taken when both have ended.
   local lint_pid
   verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing -I"$dir/rtl" \
-    --top-module ysmt_engine $(grep -v '^+incdir' "$dir/rtl/ysmt_engine.f" | sed "s|^|$dir/|") \
+    --top-module "$(basename "$file" .sv)" $(grep -v '^+incdir' "$dir/rtl/ysmt_engine.f" | sed "s|^|$dir/|") \
     >"$dir.build.log" 2>&1 &
   lint_pid=$!
 
@@ -112,9 +118,15 @@ run_mutant() {
   case $test in
     unit:*)
       # Stop at the first failure the test prints, as the rest cannot undo it
-      local unit=${test#unit:} pid deadline finished early=0 build_failed=0
+      # A test named unit:NAME:PART,PART runs those parts of the unit test only
+      local unit=${test#unit:} parts= pid deadline finished early=0 build_failed=0
+      if [[ $unit == *:* ]]; then
+        parts=${unit#*:}
+        parts=${parts//,/ }
+        unit=${unit%%:*}
+      fi
       : >"$dir.log"
-      YSMT_JOBS=2 setsid bash "$dir/dv/unit/$unit/run.sh" >"$dir.log" 2>&1 &
+      YSMT_JOBS=2 YSMT_UNIT_PARTS=$parts setsid bash "$dir/dv/unit/$unit/run.sh" >"$dir.log" 2>&1 &
       pid=$!
       deadline=$((SECONDS + limit))
       status=0
@@ -135,7 +147,9 @@ run_mutant() {
       finished=$?
       [ $status -eq 124 ] || [ $early -eq 1 ] || status=$finished
       grep -qE "build of [a-z_]+ FAILED|: build failed" "$dir.log" && build_failed=1
-      if [ $status -eq 124 ]; then
+      if grep -q ": unknown part " "$dir.log"; then
+        echo "not run: $(grep -m 1 ": unknown part " "$dir.log")" >"$result"
+      elif [ $status -eq 124 ]; then
         echo "not run: time-out after $limit s" >"$result"
       elif [ $build_failed -eq 1 ] && ! grep -qE "$unit_run_failure" "$dir.log"; then
         echo "not run: build error of the testbench, see $dir.log" >"$result"
@@ -172,11 +186,12 @@ run_mutant() {
 
   # Keep the copy of a survivor only
   grep -q '^survived' "$result" || rm -rf "$dir"
+  echo $((SECONDS - begin)) >"$out/$id.time"
 }
 
 # Run the mutants, a few at a time
 for index in "${!ids[@]}"; do
-  rm -f "$out/${ids[$index]}.result"
+  rm -f "$out/${ids[$index]}.result" "$out/${ids[$index]}.time"
 done
 for index in "${!ids[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
@@ -191,26 +206,32 @@ wait
 survivors=0
 not_run=0
 killed=0
-accepted=0
-printf '%-4s  %-30s  %-18s  %s\n' id line test result
+equivalent=0
+waived=0
+printf '%-4s  %-26s  %-30s  %5s  %s\n' id line test time result
 for index in "${!ids[@]}"; do
   id=${ids[$index]}
   result=$(cat "$out/$id.result" 2>/dev/null || echo "not run: no verdict")
   case $result in
     killed*) killed=$((killed + 1)) ;;
     survived*)
-      if [[ ${statuses[$index]} == waived || ${statuses[$index]} == equivalent ]]; then
-        result="survived, ${statuses[$index]} in the table"
-        accepted=$((accepted + 1))
-      else
-        survivors=$((survivors + 1))
-      fi
+      case ${statuses[$index]} in
+        equivalent)
+          result="survived, equivalent in the table"
+          equivalent=$((equivalent + 1))
+          ;;
+        waived)
+          result="survived, waived in the table"
+          waived=$((waived + 1))
+          ;;
+        *) survivors=$((survivors + 1)) ;;
+      esac
       ;;
     *) not_run=$((not_run + 1)) ;;
   esac
-  printf '%-4s  %-30s  %-18s  %s\n' "$id" "$(basename "${files[$index]}"):${lines[$index]}" \
-    "${tests[$index]}" "$result"
+  printf '%-4s  %-26s  %-30s  %4ss  %s\n' "$id" "$(basename "${files[$index]}"):${lines[$index]}" \
+    "${tests[$index]}" "$(cat "$out/$id.time" 2>/dev/null || echo -)" "$result"
 done
 log "run time $((SECONDS - started)) s"
-log "$killed killed, $survivors survived, $accepted waived or equivalent, $not_run not run"
+log "${#ids[@]} rows: $killed killed, $survivors survived, $equivalent equivalent, $waived waived, $not_run not run"
 [ $survivors -eq 0 ] && [ $not_run -eq 0 ]

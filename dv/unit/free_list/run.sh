@@ -15,6 +15,17 @@ declare -A defines=(
   [int_small]="$small"
   [fp_small]="+define+TB_FP $small"
 )
+
+# Take the configurations of YSMT_UNIT_PARTS only
+if [ -n "${YSMT_UNIT_PARTS:-}" ]; then
+  read -r -a configs <<<"$YSMT_UNIT_PARTS"
+  for name in "${configs[@]}"; do
+    if [ -z "${defines[$name]+set}" ]; then
+      echo "free_list: unknown part $name"
+      exit 1
+    fi
+  done
+fi
 jobs=$(((YSMT_JOBS + ${#configs[@]} - 1) / ${#configs[@]}))
 status=0
 
@@ -22,7 +33,7 @@ build() {
   local name=$1
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT \
     -Irtl ${defines[$name]} --top-module tb_free_list -Mdir "$out/$name" -o sim \
     rtl/ysmt_pkg.sv rtl/ysmt_free_list.sv dv/unit/free_list/tb_free_list.sv \
     >"$out/$name.build.log" 2>&1

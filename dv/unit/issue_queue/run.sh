@@ -18,8 +18,10 @@ total_failed=0
 build_test() {
   local name=$1 top=$2
   shift 2
+  # shellcheck disable=SC2086
   verilator --binary --timing --timescale 1ns/1ps --assert -j "$jobs" -Wno-fatal -Wno-lint \
-    -Wno-style -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" -Irtl +define+YSMT_NUM_THREADS="$threads" --top-module "$top" \
+    -Wno-style -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT -Irtl \
+    +define+YSMT_NUM_THREADS="$threads" --top-module "$top" \
     --Mdir "$build/${name}_t${threads}" -o tb "$@" >"$build/${name}_t${threads}.build.log" 2>&1
 }
 
@@ -37,19 +39,35 @@ run_test() {
   total_failed=$((total_failed + $(echo "$line" | cut -d' ' -f3)))
 }
 
-# Build both testbenches side by side
+# Take the testbenches of YSMT_UNIT_PARTS only
+benches=(issue_queue schedule)
+if [ -n "${YSMT_UNIT_PARTS:-}" ]; then
+  read -r -a benches <<<"$YSMT_UNIT_PARTS"
+fi
+
+# Build the testbenches side by side
 declare -A builds
-echo "building issue_queue with $threads threads"
-# shellcheck disable=SC2086
-build_test issue_queue tb_issue_queue $rtl dv/unit/issue_queue/tb_issue_queue.sv &
-builds[issue_queue]=$!
-echo "building schedule with $threads threads"
-# shellcheck disable=SC2086
-build_test schedule tb_schedule $rtl $cluster dv/unit/issue_queue/tb_schedule.sv &
-builds[schedule]=$!
+for name in "${benches[@]}"; do
+  echo "building $name with $threads threads"
+  case $name in
+    issue_queue)
+      # shellcheck disable=SC2086
+      build_test issue_queue tb_issue_queue $rtl dv/unit/issue_queue/tb_issue_queue.sv &
+      ;;
+    schedule)
+      # shellcheck disable=SC2086
+      build_test schedule tb_schedule $rtl $cluster dv/unit/issue_queue/tb_schedule.sv &
+      ;;
+    *)
+      echo "issue_queue: unknown part $name"
+      exit 1
+      ;;
+  esac
+  builds[$name]=$!
+done
 
 # Run each testbench once its build has ended
-for name in issue_queue schedule; do
+for name in "${benches[@]}"; do
   if ! wait "${builds[$name]}"; then
     echo "$name: build failed, see $build/${name}_t${threads}.build.log"
     total_failed=$((total_failed + 1))

@@ -12,6 +12,17 @@ declare -A defines=(
   [full]=""
   [small]="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8"
 )
+
+# Take the configurations of YSMT_UNIT_PARTS only
+if [ -n "${YSMT_UNIT_PARTS:-}" ]; then
+  read -r -a configs <<<"$YSMT_UNIT_PARTS"
+  for name in "${configs[@]}"; do
+    if [ -z "${defines[$name]+set}" ]; then
+      echo "regs: unknown part $name"
+      exit 1
+    fi
+  done
+fi
 jobs=$(((YSMT_JOBS + ${#configs[@]} - 1) / ${#configs[@]}))
 passed=0
 failed=0
@@ -20,7 +31,7 @@ build() {
   local name=$1
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT \
     -Irtl ${defines[$name]} --top-module tb_regs -Mdir "$out/$name" -o sim \
     rtl/ysmt_pkg.sv rtl/ysmt_regs.sv dv/unit/regs/tb_regs.sv >"$out/$name.build.log" 2>&1
 }

@@ -12,6 +12,21 @@ declare -A defines=(
   [full]=""
   [small]="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8"
 )
+
+# Take the parts of YSMT_UNIT_PARTS only, each a configuration with its named tests (small/choice_ties)
+declare -A only=()
+if [ -n "${YSMT_UNIT_PARTS:-}" ]; then
+  configs=()
+  for part in $YSMT_UNIT_PARTS; do
+    name=${part%%/*}
+    if [ -z "${defines[$name]+set}" ]; then
+      echo "rename: unknown part $name"
+      exit 1
+    fi
+    configs+=("$name")
+    [[ $part == */* ]] && only[$name]=${part#*/}
+  done
+fi
 files=(rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_free_list.sv rtl/ysmt_busy_table.sv
   rtl/ysmt_map_table.sv rtl/ysmt_checkpoint.sv rtl/ysmt_partition.sv rtl/ysmt_dispatch.sv rtl/ysmt_rename.sv
   rtl/ysmt_rename_dispatch.sv dv/unit/rename/tb_rename.sv)
@@ -22,7 +37,7 @@ build() {
   local name=$1
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT \
     -Irtl ${defines[$name]} --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
     >"$out/$name.build.log" 2>&1
 }
@@ -42,8 +57,8 @@ for name in "${configs[@]}"; do
     status=1
     continue
   fi
-  echo "rename: running $name"
-  "$out/$name/sim" +verilator+rand+reset+2 | tee "$out/$name.log"
+  echo "rename: running $name${only[$name]:+ with $name tests ${only[$name]}}"
+  "$out/$name/sim" +verilator+rand+reset+2 ${only[$name]:+"+only=${only[$name]}"} | tee "$out/$name.log"
   if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log"; then
     echo "rename: $name FAILED"
     status=1

@@ -8,10 +8,25 @@ source scripts/build_env.sh
 BUILD=${BUILD:-build/commit/rob_unit}
 DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
+
+runs=(steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67
+  static:79 headrace:83 headrace:89)
+
+# Take the runs of YSMT_UNIT_PARTS only
+if [ -n "${YSMT_UNIT_PARTS:-}" ]; then
+  read -r -a runs <<<"$YSMT_UNIT_PARTS"
+  for run in "${runs[@]}"; do
+    if ! [[ $run =~ ^(steady|mispredict|nocheckpoint|exceptions|control|static|headrace|pressure):[0-9]+$ ]]; then
+      echo "rob unit: unknown part $run"
+      exit 1
+    fi
+  done
+fi
+
 echo "rob unit: building in $BUILD"
 # shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -j "$YSMT_JOBS" -Wno-fatal -Wno-lint -Wno-style $DEFINES \
-  -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
+  -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT \
   -Irtl --top-module tb_rob -Mdir "$BUILD" -o tb_rob \
   rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_rob.sv rtl/ysmt_rob_commit.sv \
   rtl/ysmt_recovery.sv rtl/ysmt_retire.sv rtl/ysmt_commit_recovery.sv \
@@ -20,9 +35,6 @@ if ! verilator --binary --timing --assert -j "$YSMT_JOBS" -Wno-fatal -Wno-lint -
   echo "rob unit: build failed"
   exit 1
 fi
-
-runs=(steady:11 mispredict:23 nocheckpoint:37 exceptions:41 control:53 pressure:67
-  static:79 headrace:83 headrace:89)
 
 # Test, mode and log of one run
 decode() {
