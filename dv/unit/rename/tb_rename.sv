@@ -23,6 +23,7 @@ module tb_rename;
   logic [NumQueues-1:0][QueueCountW-1:0] queue_free;
   logic [2:0][QueueCountW-1:0] alu_port_load;
   wakeup_t [NumWakeupBuses-1:0] wakeup;
+  replay_apply_t replay_apply;
   flush_t [NumThreads-1:0] flush;
   preg_release_t [Width-1:0] commit_release;
   walk_t walk;
@@ -62,7 +63,7 @@ module tb_rename;
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i('0),
-      .replay_apply_i  ('0),
+      .replay_apply_i  (replay_apply),
       .flush_i         (flush),
       .commit_release_i(commit_release),
       .walk_i          (walk),
@@ -181,6 +182,14 @@ module tb_rename;
   bit int_ready[NumIntPregs];
   bit fp_ready[NumFpPregs];
   wake_t wakes[$];
+
+  // Poison bits of the busy-table model and the load status pending for each bit
+  poison_t int_poison[NumIntPregs];
+  poison_t fp_poison[NumFpPregs];
+  bit status_pending[PoisonW];
+  load_status_e status_of[PoisonW];
+  wake_t poisoned_wake[PoisonW];
+  int poison_rate;
   fe_uop_t fe_sent[$];
   walk_slot_t walk_pending[$];
   int walk_thread;
@@ -204,6 +213,10 @@ module tb_rename;
   int alu_skew_from;
   bit hold_commit;
   int rows_before;
+  int rows_last;
+  bit [1:0] rows_opened;
+  int queue_writes[2][NumQueues];
+  int queue_free_seen[2][NumQueues];
   int r2_squashes;
   int renamed;
   int dispatched;
@@ -294,6 +307,9 @@ module tb_rename;
         model_fp_map[thread][arch] = NumArchRegs * thread + arch;
       end
     end
+    int_poison = '{default: '0};
+    fp_poison = '{default: '0};
+    status_pending = '{default: 1'b0};
     for (int preg = 0; preg < NumIntPregs; preg++) begin
       int_held[preg]  = preg < IntFirstFree;
       int_ready[preg] = 1'b1;
@@ -507,9 +523,19 @@ module tb_rename;
     end
   endfunction
 
+  // Position of a micro-op in flight in the model, or -1
+  function automatic int find_entry(int thread, int seq);
+    foreach (rob[thread][index]) begin
+      if (rob[thread][index].seq == seq) return index;
+    end
+    return -1;
+  endfunction
+
   // Drive this cycle's wakeup buses
   function automatic void drive_wakeups();
     int bus;
+    int applied;
+    int producer;
     wakeup = '0;
     bus = 0;
     for (int index = 0; index < wakes.size() && bus < NumWakeupBuses; index++) begin
@@ -523,6 +549,63 @@ module tb_rename;
         index--;
         bus++;
       end
+    end
+
+    // Apply the status of the load that woke two cycles ago, and wake a cancelled register again later
+    replay_apply = '0;
+    applied = (cycle + 1) % PoisonW;
+    if (status_pending[applied]) begin
+      wake_t again;
+      status_pending[applied] = 1'b0;
+      again = poisoned_wake[applied];
+      replay_apply.valid = 1'b1;
+      replay_apply.thread = ThreadW'(again.thread);
+      replay_apply.seq = SeqW'(again.seq);
+      replay_apply.status = status_of[applied];
+      replay_apply.poison = poison_t'(1) << applied;
+      // Only a producer still in flight wakes again, and it stays until then
+      producer = find_entry(again.thread, again.seq);
+      if (replay_apply.status != LoadHit && producer >= 0) begin
+        again.cycle = cycle + 2 + $urandom_range(4);
+        wakes.push_back(again);
+        rob[again.thread][producer].ready_cycle = again.cycle + 1;
+      end
+    end
+
+    // The first bus wakes as a load whose status comes two cycles later, and it retires after that
+    producer = wakeup[0].valid ? find_entry(int'(wakeup[0].thread), int'(wakeup[0].seq)) : -1;
+    if (poison_rate > 0 && producer >= 0 && $urandom_range(99) < poison_rate) begin
+      if (rob[wakeup[0].thread][producer].ready_cycle < cycle + 3) begin
+        rob[wakeup[0].thread][producer].ready_cycle = cycle + 3;
+      end
+      wakeup[0].poison = poison_t'(1) << (cycle % PoisonW);
+      status_pending[cycle%PoisonW] = 1'b1;
+      status_of[cycle%PoisonW] = load_status_e'($urandom_range(2));
+      poisoned_wake[cycle%PoisonW] = '{cycle: cycle + 2, rclass: wakeup[0].rclass,
+                                        tag: int'(wakeup[0].tag), thread: int'(wakeup[0].thread),
+                                        seq: int'(wakeup[0].seq)};
+    end
+  endfunction
+
+  // Clear or cancel the applied poison bit in the busy-table model, seen by this cycle's reads
+  function automatic void apply_load_status();
+    poison_t clear_bit;
+    poison_t cancel_bit;
+    clear_bit  = replay_apply.valid ? replay_apply.poison : '0;
+    cancel_bit = replay_apply.status != LoadHit ? clear_bit : '0;
+    for (int preg = 0; preg < NumIntPregs; preg++) begin
+      if ((int_poison[preg] & cancel_bit) != '0) begin
+        int_ready[preg]  = 1'b0;
+        int_poison[preg] = '0;
+      end
+      int_poison[preg] &= ~clear_bit;
+    end
+    for (int preg = 0; preg < NumFpPregs; preg++) begin
+      if ((fp_poison[preg] & cancel_bit) != '0) begin
+        fp_ready[preg]  = 1'b0;
+        fp_poison[preg] = '0;
+      end
+      fp_poison[preg] &= ~clear_bit;
     end
   endfunction
 
@@ -834,6 +917,7 @@ module tb_rename;
     // Sample the engine's answers to this cycle's inputs
     if (dispatch.valid && flush[dispatch.thread].valid) report("dispatch in its flush cycle", 0, 1);
     if (dut.u_rename.r2_valid_q && flush[dut.u_rename.r2_thread_q].valid) r2_squashes++;
+    apply_load_status();
     check_sources();
     check_dispatch();
     check_choice();
@@ -842,6 +926,7 @@ module tb_rename;
     if (fe_accept != '0 && rows_before == 0) begin
       report("group taken in the cycle after zero free reorder buffer rows", 0, fe_accept);
     end
+    rows_last = rows_before;
     rows_before = int'(rob_free_rows);
 
     // The skewed port holds a full queue more than the other ALU ports, so it comes last
@@ -870,6 +955,8 @@ module tb_rename;
         end
       end
     end
+    check_rows_opened();
+    check_queue_writes();
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (fe_accept[thread] > fe_count[thread])
         report("accept above count", fe_count[thread], fe_accept[thread]);
@@ -884,16 +971,25 @@ module tb_rename;
     // Registers woken this cycle are ready from the next one
     for (int bus = 0; bus < NumWakeupBuses; bus++) begin
       if (wakeup[bus].valid) begin
-        if (wakeup[bus].rclass == RegInt) int_ready[wakeup[bus].tag] = 1'b1;
-        else fp_ready[wakeup[bus].tag] = 1'b1;
+        poison_t poison;
+        poison = wakeup[bus].poison & ~(replay_apply.valid ? replay_apply.poison : '0);
+        if (wakeup[bus].rclass == RegInt) begin
+          int_ready[wakeup[bus].tag]  = 1'b1;
+          int_poison[wakeup[bus].tag] = poison;
+        end else begin
+          fp_ready[wakeup[bus].tag]  = 1'b1;
+          fp_poison[wakeup[bus].tag] = poison;
+        end
       end
     end
     for (int slot = 0; slot < Width; slot++) begin
       if (dispatch.slot[slot].valid && dispatch.slot[slot].dst_class == RegInt) begin
-        int_ready[dispatch.slot[slot].dst] = 1'b0;
+        int_ready[dispatch.slot[slot].dst]  = 1'b0;
+        int_poison[dispatch.slot[slot].dst] = '0;
       end
       if (dispatch.slot[slot].valid && dispatch.slot[slot].dst_class == RegFp) begin
-        fp_ready[dispatch.slot[slot].dst] = 1'b0;
+        fp_ready[dispatch.slot[slot].dst]  = 1'b0;
+        fp_poison[dispatch.slot[slot].dst] = '0;
       end
     end
 
@@ -904,6 +1000,60 @@ module tb_rename;
     if (uneven_shares && rst_n) check_shares();
     drive_neighbours();
   endtask
+
+  // A group taken in R1 opens a reorder buffer row only when the free rows of the previous
+  // cycle still hold one after the rows opened by the two groups taken before it
+  function automatic void check_rows_opened();
+    bit opened;
+    opened = 1'b0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (fe_accept[thread] != '0 && int'(fe_accept[thread]) > int'(RobBankW'(-tail_seq[thread]))) begin
+        opened = 1'b1;
+      end
+    end
+    if (opened && rows_last >= 0 && int'(rows_opened[0]) + int'(rows_opened[1]) + 1 > rows_last) begin
+      report("reorder buffer rows opened past the free rows", rows_last,
+             int'(rows_opened[0]) + int'(rows_opened[1]) + 1);
+    end
+    rows_opened = {rows_opened[0], opened};
+  endfunction
+
+  // Queue of each issue port, from the queue table of the schedule chapter
+  function automatic int port_queue_model(port_e port);
+    case (port)
+      PortAlu0, PortAluBr: return int'(QueueIq0);
+      PortAlu1, PortMdu:   return int'(QueueIq1);
+      PortLoad, PortStore: return int'(QueueMq);
+      PortFp:              return int'(QueueFq);
+      default:             return -1;
+    endcase
+  endfunction
+
+  // A dispatched group writes no more entries to a queue than its free entries two cycles
+  // earlier hold after the writes of the two groups dispatched before it
+  function automatic void check_queue_writes();
+    int writes[NumQueues];
+    writes = '{default: 0};
+    if (dispatch.valid) begin
+      for (int slot = 0; slot < Width; slot++) begin
+        int queue_id;
+        queue_id = port_queue_model(dispatch.slot[slot].port);
+        if (dispatch.slot[slot].valid && queue_id >= 0) writes[queue_id]++;
+      end
+    end
+    for (int queue_id = 0; queue_id < NumQueues; queue_id++) begin
+      int room;
+      room = queue_free_seen[1][queue_id] - queue_writes[0][queue_id] - queue_writes[1][queue_id];
+      if (queue_free_seen[1][queue_id] >= 0 && writes[queue_id] > 0 && writes[queue_id] > room) begin
+        report($sformatf("writes to queue %0d past its free entries", queue_id), room,
+               writes[queue_id]);
+      end
+      queue_writes[1][queue_id] = queue_writes[0][queue_id];
+      queue_writes[0][queue_id] = writes[queue_id];
+      queue_free_seen[1][queue_id] = queue_free_seen[0][queue_id];
+      queue_free_seen[0][queue_id] = int'(queue_free[queue_id]);
+    end
+  endfunction
 
   // Compare the engine's maps with the model once recovery has landed
   function automatic void check_maps();
@@ -935,6 +1085,7 @@ module tb_rename;
     sq_release = '0;
     thread_block = '0;
     wakeup = '0;
+    replay_apply = '0;
     rob_alloc = '0;
     front_end_on = 1'b0;
     drive_neighbours();
@@ -999,6 +1150,11 @@ module tb_rename;
     alu_skew_from = -1;
     hold_commit = 1'b0;
     rows_before = -1;
+    rows_last = -1;
+    rows_opened = '0;
+    queue_writes = '{default: '{default: 0}};
+    queue_free_seen = '{default: '{default: -1}};
+    poison_rate = 0;
     mode_static = 1'b0;
     plain_uops = 1'b0;
     short_groups = 1'b0;
@@ -1010,6 +1166,45 @@ module tb_rename;
   endtask
 
   int seeds[] = '{3, 11, 97, 2024, 31337};
+
+  // Tests named in +only (words joined by underscores, names by commas), every test without it
+  string only_tests;
+
+  function automatic bit selected(string name);
+    string wanted;
+    string list;
+    if (only_tests == "") return 1'b1;
+    wanted = {",", name, ","};
+    foreach (wanted[index]) if (wanted[index] == " ") wanted[index] = "_";
+    list = {",", only_tests, ","};
+    for (int index = 0; index + wanted.len() <= list.len(); index++) begin
+      if (list.substr(index, index + wanted.len() - 1) == wanted) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Stop on a name in +only that is no test, as a run of fewer tests would pass
+  task automatic check_only_tests();
+    string names[] = '{"bandwidth", "flush_in_R1_and_R2", "threads", "shares", "alu_port_order",
+                       "reorder_buffer_rows", "load_status", "choice_ties", "choice_in_flight", "choice_static"};
+    string name;
+    bit known;
+    if (only_tests == "") return;
+    name = "";
+    for (int index = 0; index <= only_tests.len(); index++) begin
+      if (index == only_tests.len() || only_tests[index] == ",") begin
+        known = 1'b0;
+        foreach (names[entry]) if (names[entry] == name) known = 1'b1;
+        if (!known) begin
+          $display("tb_rename: unknown part %s", name);
+          $finish;
+        end
+        name = "";
+      end else begin
+        name = {name, string'(only_tests[index])};
+      end
+    end
+  endtask
 
   // Rename bandwidth of one thread of independent ALU micro-ops
   task automatic test_bandwidth(int seed);
@@ -1104,72 +1299,97 @@ module tb_rename;
     mispredict_rate = 0;
     quick_mispredict = 0;
     exception_rate = 0;
-    test_bandwidth(seeds[0]);
+    if (!$value$plusargs("only=%s", only_tests)) only_tests = "";
+    check_only_tests();
+    if (selected("bandwidth")) test_bandwidth(seeds[0]);
     foreach (seeds[index]) begin
       // One thread, back-to-back groups, flushes while younger groups sit in R1 and R2
-      begin_test("flush in R1 and R2", seeds[index], thread_mask_t'(1));
-      branch_rate = 25;
-      mispredict_rate = 0;
-      quick_mispredict = 60;
-      exception_rate = 0;
-      repeat (2000) step();
-      drain_and_check("flush in R1 and R2");
+      if (selected("flush in R1 and R2")) begin
+        begin_test("flush in R1 and R2", seeds[index], thread_mask_t'(1));
+        branch_rate = 25;
+        mispredict_rate = 0;
+        quick_mispredict = 60;
+        exception_rate = 0;
+        repeat (2000) step();
+        drain_and_check("flush in R1 and R2");
+      end
 
       // Every thread, random flushes, exceptions and checkpoint exhaustion
-      begin_test("threads", seeds[index], '1);
-      branch_rate = 30;
-      mispredict_rate = 3;
-      quick_mispredict = 20;
-      exception_rate = 5;
-      repeat (3000) step();
-      drain_and_check("threads");
+      if (selected("threads")) begin
+        begin_test("threads", seeds[index], '1);
+        branch_rate = 30;
+        mispredict_rate = 3;
+        quick_mispredict = 20;
+        exception_rate = 5;
+        repeat (3000) step();
+        drain_and_check("threads");
+      end
 
       // Every thread under uneven shares, checked every cycle
-      begin_test("shares", seeds[index], '1);
-      uneven_shares = 1'b1;
-      branch_rate = 20;
-      mispredict_rate = 3;
-      quick_mispredict = 10;
-      exception_rate = 2;
-      repeat (3000) step();
-      $display("  %0d cycles with a thread at its integer, FP or ROB cap", cycles_at_cap);
-      if (cycles_at_cap == 0) report("cycles with a thread at a cap", 1, 0);
-      for (int thread = 0; thread < NumThreads; thread++) begin
-        if (renamed_by[thread] < 100) begin
-          report($sformatf("micro-ops of thread %0d renamed under its share", thread), 100,
-                 renamed_by[thread]);
+      if (selected("shares")) begin
+        begin_test("shares", seeds[index], '1);
+        uneven_shares = 1'b1;
+        branch_rate = 20;
+        mispredict_rate = 3;
+        quick_mispredict = 10;
+        exception_rate = 2;
+        repeat (3000) step();
+        $display("  %0d cycles with a thread at its integer, FP or ROB cap", cycles_at_cap);
+        if (cycles_at_cap == 0) report("cycles with a thread at a cap", 1, 0);
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          if (renamed_by[thread] < 100) begin
+            report($sformatf("micro-ops of thread %0d renamed under its share", thread), 100,
+                   renamed_by[thread]);
+          end
         end
+        drain_and_check("shares");
       end
-      drain_and_check("shares");
     end
 
     // ALU port order with one ALU port far more loaded than the others
-    begin_test("alu port order", seeds[1], '1);
-    branch_rate = 15;
-    mispredict_rate = 0;
-    quick_mispredict = 0;
-    exception_rate = 0;
-    alu_skew_from = cycle;
-    repeat (1000) step();
-    drain_and_check("alu port order");
-    alu_skew_from = -1;
+    if (selected("alu port order")) begin
+      begin_test("alu port order", seeds[1], '1);
+      branch_rate = 15;
+      mispredict_rate = 0;
+      quick_mispredict = 0;
+      exception_rate = 0;
+      alu_skew_from = cycle;
+      repeat (1000) step();
+      drain_and_check("alu port order");
+      alu_skew_from = -1;
+    end
 
     // Fill the reorder buffer with micro-ops that hold no register until no row is left
-    begin_test("reorder buffer rows", seeds[2], '1);
-    branch_rate = 0;
-    exception_rate = 1000;
-    tight_queues = 1'b0;
-    hold_commit = 1'b1;
-    repeat (400) step();
-    if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
-    hold_commit = 1'b0;
-    drain_and_check("reorder buffer rows");
-    exception_rate = 0;
+    if (selected("reorder buffer rows")) begin
+      begin_test("reorder buffer rows", seeds[2], '1);
+      branch_rate = 0;
+      exception_rate = 1000;
+      tight_queues = 1'b0;
+      hold_commit = 1'b1;
+      repeat (400) step();
+      if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
+      hold_commit = 1'b0;
+      drain_and_check("reorder buffer rows");
+      exception_rate = 0;
+    end
+
+    // Loads that wake their registers early, with hits, misses and conflicts two cycles later
+    if (selected("load status")) begin
+      begin_test("load status", seeds[3], '1);
+      branch_rate = 15;
+      mispredict_rate = 2;
+      quick_mispredict = 10;
+      exception_rate = 0;
+      poison_rate = 50;
+      repeat (2000) step();
+      poison_rate = 0;
+      drain_and_check("load status");
+    end
 
     // Thread choice against the reference
-    test_choice_ties(seeds[0]);
-    test_choice_in_flight(seeds[1]);
-    test_choice_static(seeds[2]);
+    if (selected("choice ties")) test_choice_ties(seeds[0]);
+    if (selected("choice in flight")) test_choice_in_flight(seeds[1]);
+    if (selected("choice static")) test_choice_static(seeds[2]);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
