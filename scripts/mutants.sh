@@ -59,7 +59,7 @@ if printf '%s\n' "${tests[@]}" | grep -q '^top:'; then
 fi
 
 # Lines of the unit tests that mean a failed run, or any failure at all
-unit_run_failure='FAIL |FAILED$|^ *[a-z_ ]*:? ?[0-9]+ passed, [1-9][0-9]* failed|[Aa]ssertion.*failed|ended without a result'
+unit_run_failure='FAIL |FAILED$|^ *(MISMATCH|ERROR) |^ *[a-z_ ]*:? ?[0-9]+ passed, [1-9][0-9]* failed|[Aa]ssertion.*failed|ended without a result'
 unit_failure="$unit_run_failure|build of [a-z_]+ FAILED|: build failed"
 
 # Copy the tree, apply one mutant and run its test, leaving the verdict in RESULT
