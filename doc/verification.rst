@@ -665,19 +665,45 @@ in the second window and is miss-throttled at least once.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults of the RTL,
-each with the test that must catch it. You run every row with::
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults of
+the RTL, each with the test that must catch it. You run every row with::
 
    make mutants
 
-and the rows of the CI set with ``make mutants MUTANTS_SET=ci``, which
-``.ci/run`` starts once the unit tests have passed. ``scripts/mutants.sh`` copies ``rtl``,
-``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces the
-line there and runs the row's test in the copy, so the product files are never
-changed. ``MUTANTS_JOBS`` sets the mutants run at a time (one per core, each
-building with two jobs) and
-``MUTANTS_TIMEOUT`` the wall-clock limit of one test in seconds (1800). Named
-rows can be run alone, for example ``bash scripts/mutants.sh m05 m10``.
+which CI starts once the unit tests have passed. ``scripts/mutants.sh`` copies
+``rtl``, ``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces
+the line there and runs the row's test in the copy, so the product files are
+never changed. ``MUTANTS_JOBS`` sets the mutants run at a time (``YSMT_JOBS``
+by default, each building with two jobs) and ``MUTANTS_TIMEOUT`` the
+wall-clock limit of one test in seconds (1800). Named rows can be run alone,
+for example ``bash scripts/mutants.sh m05 m10``.
+
+A row's test is ``unit:NAME`` for the whole unit test or
+``unit:NAME:PART,PART`` for some of its parts, which the run script takes from
+``YSMT_UNIT_PARTS``. The parts are the configurations of the free-list,
+register and rename cluster tests, the two testbenches of the issue queue test
+(``issue_queue`` and ``schedule``) and the named runs of the reorder buffer test
+(for example ``mispredict:23``). A rename part can name its tests after a slash,
+which the testbench takes as ``+only`` (``full/load_status``). A part that does
+not exist stops the run, and the row is reported as not run.
+
+Keeping the runs short
+~~~~~~~~~~~~~~~~~~~~~~
+
+Most of a mutant's time is the Verilator build of its testbench, so the runs are
+kept short in four ways:
+
+* Each row builds and runs one configuration or testbench of its unit test, or
+  one run of the reorder buffer test, which kills it.
+* The unit models are written in small C++ files that are compiled one by one
+  (``YSMT_UNIT_SPLIT`` in ``scripts/build_env.sh``: ``--output-groups 0
+  --output-split 5000 --output-split-cfuncs 5000``). After ``make test-unit``
+  the compiler cache holds every object of the unchanged models, and a mutant
+  compiles only the files whose code its line changes. For a partition row of
+  the rename cluster test these were 6 of 51 files, 2.1 MB of 37 MB of C++.
+* The mutated module alone is linted, as the top module, instead of the whole
+  engine.
+* ``MUTANTS_JOBS`` rows run side by side.
 
 Drawing the table
 ~~~~~~~~~~~~~~~~~
@@ -713,8 +739,19 @@ stuck      Bit 0 of a one-line right-hand side is held at zero (a zero
 
 A later draw needs its own name and only adds rows, on lines that the table
 does not hold yet, for example ``bash scripts/mutants_draw.sh 4 second``, which
-added m31 to m34. A row leaves the table only when its mutant does not build or
-its line is gone.
+added m31 to m34. A draw can also name the files and the rows of each
+(``FILE:ROWS``). Each file then gives half of its rows to control lines and
+half to data lines, the odd rows of the files take their kind from the draw's
+stream with half of them control, and every row picks one operator with an open
+line of its file and kind, and then the line, both with ``shuf``. The third
+draw added one row or more to each unit that had none::
+
+   bash scripts/mutants_draw.sh 10 third rtl/ysmt_partition.sv:3 \
+     rtl/ysmt_replay.sv:2 rtl/ysmt_map_table.sv:1 rtl/ysmt_busy_table.sv:1 \
+     rtl/ysmt_checkpoint.sv:1 rtl/ysmt_wakeup.sv:1 rtl/ysmt_issue_stage.sv:1
+
+A row leaves the table only when its mutant does not build or its line is
+gone.
 
 Columns and verdicts
 ~~~~~~~~~~~~~~~~~~~~
@@ -728,131 +765,135 @@ line        Line at the draw
 kind        ``control`` or ``data``
 old, new    The line before and after the fault, without its indent
 operator    One of the five operators above
-test        ``unit:NAME`` runs ``dv/unit/NAME/run.sh``, ``top:NAME`` runs one
-            top-level test
-set         ``ci``, or ``after:UNIT`` for a row that joins the CI set in the
-            change where the unit's own tests first pass
+test        The test that ran, ``unit:NAME`` or ``unit:NAME:PART,PART`` for
+            ``dv/unit/NAME/run.sh``, ``top:NAME`` for one top-level test
 status      ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 reason      Why a row is equivalent or waived, or what its test was before
 ==========  ==================================================================
 
 The runner looks for the old text on its line, or, when the line has moved,
 as the only exact match in the file. A row whose text is gone is reported as
-``line gone``. The copy must pass a Verilator lint of the whole engine before
-the test runs. A test that fails, an assertion and the testbench's own cycle
-watchdog count as a kill. A build error and a wall-clock time-out are not a
-kill, and the row is reported as not run with its reason. A unit test is
-stopped at the first failure it prints, because the rest of the run cannot
-change the verdict. The runner prints one line per row and exits non-zero when
-a row survives without ``equivalent`` or ``waived`` in its status, or when a
-row could not run. At most two rows can be waived, each with its reason.
+``line gone``. The mutated module must pass a Verilator lint before the test
+counts. A test that fails, an assertion and the testbench's own cycle watchdog
+count as a kill. A build error and a wall-clock time-out are not a kill, and
+the row is reported as not run with its reason. A unit test is stopped at the
+first failure it prints, because the rest of the run cannot change the verdict.
+The runner prints one line per row with its time and exits non-zero when a row
+survives without ``equivalent`` or ``waived`` in its status, or when a row
+could not run. It also stops when more than two rows are waived.
 
 Results
 ~~~~~~~
 
-Every row was run with ``bash scripts/mutants.sh`` and its named test. The
-table below gives the verdicts, with the line at the draw and the unit file
-without its ``ysmt_`` prefix.
+The table holds 40 rows. The first draw held 30, and the replay and share
+changes later rewrote the lines of m11, m21, m22 and m29, so those rows left
+the table as the rules require. The second draw added m31 to m34 and the third
+m35 to m44. In the last round of runs of ``bash scripts/mutants.sh`` every row
+but m41 ran against the test in its row: 37 rows were killed, m30 survived and
+is proved equivalent, and m35 survived and is waived (see below). The
+``status`` and ``reason`` columns of the table give the verdict of every row
+and the history of its test.
 
-.. table:: Mutant verdicts
+Sixteen rows of the first draw were killed by the test named at the draw. Five
+survived it and are killed by checks that were added for them. The reorder
+buffer test checks for full retire groups (m10), a parked state of every thread
+(m15) and a blocked thread while its kill is pending (m25). The rename cluster
+test checks the ALU port order under a skewed port load (m13) and that nothing
+is taken behind a serializing micro-op (m17). The APB register unit test was
+written for m01 to m03, whose top-level test writes neither register. Rows m08
+and m34 change the tie order after thread 2 was chosen and the count of
+micro-ops in flight that orders the threads. Both survived the test of their
+draw and are killed by the reference of the thread choice in the rename cluster
+test. Row m33 shortens the miss throttle hold from 16 to 8 cycles and is killed
+by the check that ``miss_throttled`` falls exactly 18 cycles after the last
+cycle with a missed head (the 16-cycle hold, the cycle that decides it and the
+output register). The reorder buffer rows test that was added for m21 stays in
+the rename cluster test.
 
-   =====  =====================  =======  ========  =================  ==========
-   Row    Line                   Kind     Operator  Test               Result
-   =====  =====================  =======  ========  =================  ==========
-   m01    regs:140               control  invert    unit:regs          killed
-   m02    regs:137               control  invert    unit:regs          killed
-   m03    regs:134               control  invert    unit:regs          killed
-   m04    recovery:189           control  swap      unit:rob           killed
-   m05    rob_commit:130         control  swap      unit:rob           killed
-   m06    dispatch:188           control  swap      unit:rename        killed
-   m07    rob:249                control  offbyone  unit:rob           killed
-   m08    dispatch:602           control  offbyone  unit:rename        killed
-   m09    recovery:235           control  offbyone  unit:rob           killed
-   m10    rob_commit:131         control  drop      unit:rob           killed
-   m12    rename:265             control  drop      unit:rename        killed
-   m13    dispatch:323           control  stuck     unit:rename        killed
-   m14    rename:281             control  stuck     unit:rename        killed
-   m15    recovery:508           control  stuck     unit:rob           killed
-   m16    rob_commit:272         data     invert    unit:rob           killed
-   m17    dispatch:461           data     invert    unit:rename        killed
-   m18    dispatch:535           data     invert    unit:rename        killed
-   m19    free_list:190          data     swap      unit:free_list     killed
-   m20    dispatch:119           data     swap      unit:rename        killed
-   m23    retire:132             data     offbyone  unit:rob           killed
-   m24    issue_queue:412        data     offbyone  unit:issue_queue   killed
-   m25    recovery:532           data     drop      unit:rob           killed
-   m26    issue_queue:261        data     drop      unit:issue_queue   killed
-   m27    recovery:185           data     drop      unit:rob           killed
-   m28    dispatch:234           data     stuck     unit:rename        killed
-   m30    recovery:284           data     stuck     unit:rob           equivalent
-   m31    rob_commit:180         control  invert    unit:rob           killed
-   m32    select:58              control  swap      unit:issue_queue   killed
-   m33    rob_commit:309         data     offbyone  unit:rob           killed
-   m34    dispatch:592           data     stuck     unit:rename        killed
-   =====  =====================  =======  ========  =================  ==========
+Row m30 writes a default that the following lines overwrite in full.
+``bash scripts/mutants_prove.sh m30`` elaborates the design and the mutant of
+``ysmt_recovery`` with slang and matches them with eqy, partition by partition.
+It proved all 668 partitions equivalent after the timing changes of the commit
+cluster, and ``rtl/ysmt_recovery.sv`` and the package have not changed since.
+The proof was not run again on this tree.
 
-The draw held 30 rows. The replay and share changes later rewrote the lines
-of m11, m21, m22 and m29, so those rows left the table as the rules require,
-and 26 rows remain. Sixteen of them were killed by the test named at the
-draw. Five survived it and are killed by checks that were added for them. The
-reorder buffer test now checks for full retire groups (m10), a parked state of
-every thread (m15) and a blocked thread while its kill is pending (m25). The
-rename cluster test now checks the ALU port order under a skewed port load
-(m13) and that nothing is taken behind a serializing micro-op (m17). The APB
-register unit test was written for m01 to m03, whose top-level test writes
-neither register. Row m30 writes a default that the following lines overwrite
-in full, and ``bash scripts/mutants_prove.sh m30`` proves it equivalent with
-eqy. Row m08 changes the tie order in the cycle after thread 2 was chosen. It
-survived the test of the draw and was waived until the rename cluster test
-had a reference of the thread choice, which now kills it. The reorder buffer rows
-test that was added for m21 stays in the rename cluster test. The verdicts of
-m01 to m30 were first taken before the replay and share changes, on the lines
-as drawn.
+The third draw added rows to the units that had none, five control and five
+data rows, and the table was committed before any of them was run. Row m41
+cancels a busy-table entry for any of its poison bits instead of the applied
+one. The rename cluster test tied the applied load status to zero, so the busy
+table never saw a poison bit, and the load status test was added before any run
+of m41 had finished. The test wakes registers as loads
+with poison bits and applies a hit, miss or conflict two cycles later, by the
+rules of the replay model chapter, and a model of the busy table checks the
+ready bits of every dispatched source. The test passes on the design in both
+configurations. No run against m41 has finished. The first was stopped, the
+second reached the 1,800 s limit while building on the loaded machine, and the
+third, against ``full/load_status`` only, had not ended when this chapter was
+written. Row m41 is therefore not shown as killed.
 
-The second draw added m31 to m34 on the tree with selective replay and
-shares, two control rows and two data rows, and the table was committed before
-any of them was run. The replay unit is tested by the issue queue cluster test
-and the partition unit by the rename cluster test, so their rows would take
-those tests. Rows m31 to m33 joined the CI set, because their unit tests are
-unit testbenches. Row m34 is a dispatch row and joins the CI set together with
-the other dispatch rows. Rows m31 and m32 were killed by the test of the draw.
-Row m33 shortens the miss throttle hold from 16 to 8 cycles and survived the
-test of the draw, because the reorder buffer test applied no load status. The
-test now marks uncompleted head loads as missed at random and checks that
-``miss_throttled`` falls exactly 18 cycles after the last cycle with a missed
-head, which is the 16-cycle hold plus the cycle that decides it and the output
-register. That check kills m33. Row m34 survived the rename cluster test of
-the draw in both configurations, because it changes only the count of
-micro-ops in flight that orders the threads for dispatch. The reference of the
-thread choice in that test kills it, as it does m08.
+Row m43 adds the R2 group's queue writes to the free entries instead of
+subtracting them. The test had no check of the queue allowance, so one was added
+before the row was run: a dispatched group writes no more entries to a queue
+than its free entries two cycles earlier hold after the two groups before it.
+It kills m43.
 
-With replay and shares on the tree the CI set holds 15 rows.
-``make mutants MUTANTS_SET=ci MUTANTS_JOBS=2`` took 1,159 s (19 minutes 20
-seconds of wall-clock time) on an eight-core machine shared with other jobs.
-That run killed 14 rows, and m33 survived it because the run started before
-the miss throttle check was added. ``bash scripts/mutants.sh m33`` then killed
-it with the new check. Before the replay and share changes the CI set held 13
-rows and took 1,472 s.
+Row m35 inverts the condition that takes the R2 group off its thread's tail room
+in ``ysmt_partition``, so the tail room of a thread whose group is in R2 is too
+large by that group. It survived the whole rename cluster test and then its
+full configuration with a new check, which compares every group taken in R1
+with the free rows of the previous cycle, less the rows opened by the two groups
+taken before it (the allowance rule of the rename chapter). The fault shows only
+when a thread's groups follow each other back to back while its last share row
+or the last free row is being taken, which the test does not reach. Row m35 is
+waived for that reason, and it is the only waived row.
 
-Every row of ``rtl/ysmt_dispatch.sv`` and ``rtl/ysmt_recovery.sv`` outside the
-CI set was then run again with ``bash scripts/mutants.sh`` on the tree with
-replay, shares and the reference of the thread choice: m04, m09, m15, m25, m27
-and m30 against the reorder buffer test, and m06, m08, m13, m17, m18, m20, m28
-and m34 against the rename cluster test. All of them were killed except m30,
-which survived as before, and ``bash scripts/mutants_prove.sh m30`` proved all
-654 of its eqy partitions equivalent again on this tree. Row m17 is now caught
-first by the eligibility check of the reference, row m18 by the ``OneWinner``
-assertion of the dispatch unit. After the timing changes of the commit cluster
-(architecture chapter, timing table), m04, m07, m09, m15, m25 and m27 were
-killed again by ``bash scripts/mutants.sh`` and ``bash scripts/mutants_prove.sh
-m30`` proved all 668 partitions of m30 equivalent.
-Row m23 was last run on the tree with replay and shares and was not run again.
+Test of each row
+~~~~~~~~~~~~~~~~
 
-These rows stay outside the CI set, because a row joins it only when its run
-takes under 60 s. On an eight-core machine shared with other builds (load
-average above 20), one row took 180 s to 260 s against the reorder buffer test
-and 660 s to 810 s against the rename cluster test, most of it in the
-Verilator builds of the testbench.
+The test in a row is the one that ran in the last run. A reorder buffer row
+runs one named run of the reorder buffer test (20,000 cycles and the drain), an
+issue queue row one of its two testbenches, a register row the full
+configuration, the free-list row the integer configuration, and a rename row
+the full configuration of the rename cluster test, whose 22 tests run until the
+first failure, or only the tests named after the slash. Rows m36, m39 and m40
+ran against the whole rename cluster test in the first run of the third draw
+and keep that test. Before, a dispatch row took 660 s to 810 s against the whole
+rename cluster test, most of it in building both configurations from scratch.
+
+Run time
+~~~~~~~~
+
+The rows of the last run were run with ``YSMT_JOBS=3`` and three mutants at a
+time on an eight-core machine shared with other builds, whose load average
+stayed between 40 and 67, in several runs of ``bash scripts/mutants.sh`` that
+partly overlapped. The figures are therefore far above those of an idle
+machine. The times of single rows, printed by the runner, were as follows
+(the runner of the first run of the third draw printed no times):
+
+==============================  ====  ================
+Test                            Rows  Time of one row
+==============================  ====  ================
+``unit:regs:full``              3     11 s to 12 s
+``unit:free_list:int``          1     88 s
+``unit:rob:RUN``                13    21 s to 179 s
+``unit:issue_queue:BENCH``      7     127 s to 1,424 s
+``unit:rename:...``             12    104 s to 1,608 s
+==============================  ====  ================
+
+The 24 rows of the register, free-list, reorder buffer and issue queue tests
+ran as one run, which took 2,455 s of wall-clock time and 2,392 CPU seconds
+(user and system time of ``/usr/bin/time``). Rows m24 and m37 were run again
+once the runner stopped at the first mismatch line, in 1,193 s and 275 s. The
+rename rows were not measured
+in CPU seconds. The parts of a rename row, measured on the design, are about 37
+CPU seconds for Verilator, the compilation of the changed files (2.1 MB of C++
+for a partition row) and at most 105 CPU seconds for the 22 tests of the full
+configuration, so about 120 CPU seconds per row is assumed. The whole table then
+needs about 4,300 CPU seconds after ``make test-unit``. This gives an estimate
+of 9 to 12 minutes on eight idle cores (``MUTANTS_JOBS=8``), where the longest
+row, m44 against the schedule testbench, sets the end, and about 36 minutes on
+two cores (``taskset -c 0,1`` with ``YSMT_JOBS=2``). Neither estimate was
+measured.
 
 Cover points
 ------------

@@ -64,17 +64,16 @@ with one clock at 320 MHz.
 | `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers | yes |
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
 | `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue, APB registers) and the top-level tests against the Spike commit logs | yes |
-| `make mutants` | One-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree (`MUTANTS_SET=ci` for the CI rows) | the CI rows |
+| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 
-The test command is `make lint elab test` followed by
-`make mutants MUTANTS_SET=ci`. `.ci/run` installs its packages and then runs
-these targets side by side, with `make test` as its two parts: `make test-top`
-beside `make lint`, `make elab`, `make test-unit` and
-`make mutants MUTANTS_SET=ci`. The top-level tests are the longest chain, so the other targets run
-at a lower priority on the cores it leaves idle, and the mutants start once
-the unit tests have passed. The machine must provide Verilator 5.052, Yosys
+The test command is `make lint elab test` followed by `make mutants`.
+`.ci/run` installs its packages and then runs these targets side by side, with
+`make test` as its two parts: `make test-top` beside `make lint`, `make elab`,
+`make test-unit` and `make mutants`. The top-level tests are the longest
+chain, so the other targets run at a lower priority on the cores it leaves
+idle, and the mutants start once the unit tests have passed. The machine must provide Verilator 5.052, Yosys
 with slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the
 RISC-V cross tools, the device-tree compiler and ccache from Debian and the
 ISA reference.
@@ -137,17 +136,22 @@ are listed in `dv/tests/known_failures.list` and below.
   front-end group input under the assumed 625 ps input budget. The design has
   not been laid out, and `make pnr` does not exist yet.
 - CI takes about 20 minutes (README table above), twice the ten minutes it aims
-  at. The unit testbenches, built without optimization, and the CI mutants
-  after them are the longest chain.
+  at. The unit testbenches, built without optimization, and the mutants after
+  them are the longest chain.
 - The coverage and formal targets do not exist yet.
-- Mutants: the table holds 30 rows (26 of the first draw, whose other four
-  lines were rewritten by the replay and share changes, and four of a second
-  draw). m08 (the tie order after thread 2 was chosen) and m34 (a stuck bit of
-  the in-flight count that orders the threads for rename) are killed by the
-  reference of the thread choice in the rename cluster test, so no row is
-  waived. m30 survives and is proved equivalent by eqy on the current tree.
-  The dispatch and commit-recovery rows run outside CI, because each takes
-  minutes against its unit test. See `doc/verification.rst`.
+- Mutants: the table `dv/mutants/mutants.tsv` holds 40 rows (26 of the first
+  draw, four of the second, and ten of a third draw for the partition, replay,
+  map table, busy table, checkpoint, wakeup and issue stage units). `make
+  mutants` runs every row against the test in its row, one configuration or
+  run of its unit test. In the last round of runs 37 rows were killed, m30
+  survived and is proved equivalent by eqy, m35 survived and is waived, and
+  m41 was not run to its end. m35 makes the partition's tail room ignore the
+  group in R2 in a case that the rename cluster test never reaches, although a
+  reorder buffer row check was added for it. m41 cancels a busy-table entry for
+  any poison bit. The rename cluster test tied the load status to zero, so the
+  load status test was added for it. That test passes on the design, but no
+  run of m41 has finished on the loaded machine. The engine, RAM, rename
+  cluster and schedule cluster files have no row. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
