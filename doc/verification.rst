@@ -789,8 +789,8 @@ The table holds 40 rows. The first draw held 30, and the replay and share
 changes later rewrote the lines of m11, m21, m22 and m29, so those rows left
 the table as the rules require. The second draw added m31 to m34 and the third
 m35 to m44. In the last round of runs of ``bash scripts/mutants.sh`` every row
-but m41 ran against the test in its row: 37 rows were killed, m30 survived and
-is proved equivalent, and m35 survived and is waived (see below). The
+ran against the test in its row: 38 rows were killed, m30 survived and is
+proved equivalent, and m35 survived and is waived (see below). The
 ``status`` and ``reason`` columns of the table give the verdict of every row
 and the history of its test.
 
@@ -826,10 +826,7 @@ of m41 had finished. The test wakes registers as loads
 with poison bits and applies a hit, miss or conflict two cycles later, by the
 rules of the replay model chapter, and a model of the busy table checks the
 ready bits of every dispatched source. The test passes on the design in both
-configurations. No run against m41 has finished. The first was stopped, the
-second reached the 1,800 s limit while building on the loaded machine, and the
-third, against ``full/load_status`` only, had not ended when this chapter was
-written. Row m41 is therefore not shown as killed.
+configurations and kills m41 in its tenth cycle.
 
 Row m43 adds the R2 group's queue writes to the free entries instead of
 subtracting them. The test had no check of the queue allowance, so one was added
@@ -844,8 +841,11 @@ full configuration with a new check, which compares every group taken in R1
 with the free rows of the previous cycle, less the rows opened by the two groups
 taken before it (the allowance rule of the rename chapter). The fault shows only
 when a thread's groups follow each other back to back while its last share row
-or the last free row is being taken, which the test does not reach. Row m35 is
-waived for that reason, and it is the only waived row.
+or the last free row is being taken, which the test does not reach. A share
+check that counts the ROB rows of a thread exactly as the interface chapter
+does passed on the design in the shares test of the full configuration, but
+did not kill m35 either, so it was not kept. Row m35 is waived for that reason,
+and it is the only waived row.
 
 Test of each row
 ~~~~~~~~~~~~~~~~
@@ -855,9 +855,9 @@ runs one named run of the reorder buffer test (20,000 cycles and the drain), an
 issue queue row one of its two testbenches, a register row the full
 configuration, the free-list row the integer configuration, and a rename row
 the full configuration of the rename cluster test, whose 22 tests run until the
-first failure, or only the tests named after the slash. Rows m36, m39 and m40
-ran against the whole rename cluster test in the first run of the third draw
-and keep that test. Before, a dispatch row took 660 s to 810 s against the whole
+first failure, or only the tests named after the slash. Row m40 ran against the
+whole rename cluster test in the first run of the third draw and keeps that
+test. Before, a dispatch row took 660 s to 810 s against the whole
 rename cluster test, most of it in building both configurations from scratch.
 
 Run time
@@ -877,7 +877,7 @@ Test                            Rows  Time of one row
 ``unit:free_list:int``          1     88 s
 ``unit:rob:RUN``                13    21 s to 179 s
 ``unit:issue_queue:BENCH``      7     127 s to 1,424 s
-``unit:rename:...``             12    104 s to 1,608 s
+``unit:rename:...``             15    92 s to 1,608 s
 ==============================  ====  ================
 
 The 24 rows of the register, free-list, reorder buffer and issue queue tests

@@ -143,15 +143,14 @@ are listed in `dv/tests/known_failures.list` and below.
   draw, four of the second, and ten of a third draw for the partition, replay,
   map table, busy table, checkpoint, wakeup and issue stage units). `make
   mutants` runs every row against the test in its row, one configuration or
-  run of its unit test. In the last round of runs 37 rows were killed, m30
-  survived and is proved equivalent by eqy, m35 survived and is waived, and
-  m41 was not run to its end. m35 makes the partition's tail room ignore the
-  group in R2 in a case that the rename cluster test never reaches, although a
-  reorder buffer row check was added for it. m41 cancels a busy-table entry for
-  any poison bit. The rename cluster test tied the load status to zero, so the
-  load status test was added for it. That test passes on the design, but no
-  run of m41 has finished on the loaded machine. The engine, RAM, rename
-  cluster and schedule cluster files have no row. See `doc/verification.rst`.
+  run of its unit test. In the last round of runs 38 rows were killed, m30
+  survived and is proved equivalent by eqy, and m35 survived and is waived.
+  m35 makes the partition's tail room ignore the group in R2 in a case that
+  the rename cluster test never reaches, although a reorder buffer row check
+  was added for it. m41 (a busy-table entry cancelled by any poison bit) is
+  killed by the load status test added to the rename cluster test, whose load
+  status was tied to zero before. The engine, RAM, rename cluster and schedule
+  cluster files have no row. See `doc/verification.rst`.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
