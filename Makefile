@@ -4,8 +4,6 @@ SHELL := /bin/bash
 
 .PHONY: all lint elab test test-unit test-top mutants model clean
 
-MUTANTS_SET ?= all
-
 all: lint elab test
 
 lint:
@@ -23,7 +21,7 @@ test-top:
 	bash dv/scripts/run_top.sh
 
 mutants:
-	MUTANTS_SET=$(MUTANTS_SET) bash scripts/mutants.sh
+	bash scripts/mutants.sh
 
 model:
 	bash model/run.sh
