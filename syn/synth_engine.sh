@@ -9,6 +9,13 @@ synth_limit=${SYNTH_ENGINE_LIMIT:-10800}
 period=3125
 out=build/syn/engine
 [ "$top" = ysmt_engine ] || out=build/syn/engine_$top
+out=${SYNTH_OUT:-$out}
+
+# Size defines of a reduced build, for example YSMT_INT_SPARE=8
+size_defines=""
+for define in ${SYNTH_DEFINES:-}; do
+  size_defines+=" -D $define"
+done
 report=$out/report.txt
 rm -rf "$out"
 mkdir -p "$out/lib"
@@ -78,7 +85,7 @@ EOT
 # the path report. This matches a layout that is built unit by unit.
 cat >"$out/synth.ys" <<EOT
 $read_macros
-read_slang --keep-hierarchy -D SYNTHESIS -D YSMT_RAM_MACROS -I rtl --top $top $files
+read_slang --keep-hierarchy -D SYNTHESIS -D YSMT_RAM_MACROS$size_defines -I rtl --top $top $files
 hierarchy -check -top $top
 synth -top $top
 rename -wire
@@ -158,6 +165,7 @@ else
 fi
 {
   echo "top: $top"
+  echo "defines: ${SYNTH_DEFINES:-none}"
   echo "status: $verdict at $period ps"
   echo "cells: $cells, of which $macros are register-file macros"
   echo "area: $area um^2"
