@@ -32,3 +32,16 @@ clean:
 	rm -rf build
 
 include syn/Makefile.inc
+
+# Gate-level checks of a synthesis run, outside CI
+GATE_SYNTH ?= build/syn/engine
+
+.PHONY: gate gate-sim gate-x
+
+gate: gate-sim gate-x
+
+gate-sim:
+	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/gate_sim.sh
+
+gate-x:
+	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/gate_x.sh

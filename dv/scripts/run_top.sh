@@ -5,6 +5,9 @@
 # Without names every test of dv/tests/tests.list runs.
 # YSMT_BUILD sets the build folder (build/top), YSMT_JOBS the parallel build
 # and test jobs (nproc, at most 8), TEST_TIMEOUT the limit of one test in seconds.
+# The gate-level run replaces the engine with YSMT_FILELIST and adds its
+# Verilator options (YSMT_VERILATOR_ARGS, YSMT_TOP_OPT) and run options
+# (YSMT_RUN_ARGS).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 # shellcheck source=scripts/build_env.sh
@@ -16,7 +19,10 @@ PROGRAMS=$BUILD/programs
 LOGS=$BUILD/logs
 LIST=dv/tests/tests.list
 KNOWN=dv/tests/known_failures.list
-FILELIST=rtl/ysmt_engine.f
+FILELIST=${YSMT_FILELIST:-rtl/ysmt_engine.f}
+VERILATOR_ARGS=${YSMT_VERILATOR_ARGS:-}
+TOP_OPT=${YSMT_TOP_OPT:--O2}
+RUN_ARGS=${YSMT_RUN_ARGS:-}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 
 JOBS=$YSMT_JOBS
@@ -173,7 +179,7 @@ else
     ls dv/tb/*_pkg.sv 2>/dev/null
     ls dv/tb/*.sv | grep -v '_pkg\.sv$'
   )
-  sources="$FILELIST $(grep -E '\.sv$' "$FILELIST") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null)"
+  sources="$FILELIST $(grep -E '\.s?v$' "$FILELIST") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null)"
   binary=$OBJ/Vysmt_tb_top
   stale=0
   if [ ! -x "$binary" ]; then
@@ -193,8 +199,8 @@ else
     log "building the testbench into $OBJ with $JOBS jobs"
     # shellcheck disable=SC2086
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --build-jobs "$JOBS" --verilate-jobs "$JOBS" \
-      --top-module ysmt_tb_top -Mdir "$OBJ" \
+      -MAKEFLAGS "OPT_FAST=$TOP_OPT OPT_GLOBAL=$TOP_OPT" --build-jobs "$JOBS" --verilate-jobs "$JOBS" \
+      --top-module ysmt_tb_top -Mdir "$OBJ" $VERILATOR_ARGS \
       +incdir+rtl +incdir+dv/tb -f "$FILELIST" $tb_files >"$LOGS/build.log" 2>&1; then
       build_ok=1
     else
@@ -234,7 +240,7 @@ run_test() {
     echo "FAIL program or reference log missing:$missing" >"$verdict"
   else
     # shellcheck disable=SC2086
-    timeout "$TEST_TIMEOUT" "$OBJ/Vysmt_tb_top" +test="$name" $plus ${args[$i]} >"$testlog" 2>&1
+    timeout "$TEST_TIMEOUT" "$OBJ/Vysmt_tb_top" +test="$name" $plus ${args[$i]} $RUN_ARGS >"$testlog" 2>&1
     status=$?
     if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$testlog"; then
       echo "PASS $((SECONDS - t0)) s" >"$verdict"
