@@ -277,6 +277,20 @@ worst path is the commit read of the chosen thread into the commit record, and
 the worst input path (747 ps of slack) runs from ``dispatch_i`` to the free-row
 count.
 =======
+Reduced runs
+------------
+
+``SYNTH_DEFINES`` passes size defines to ``read_slang`` and ``SYNTH_OUT`` sets
+the output folder, so a reduced engine can be synthesized by the same script,
+for example::
+
+    SYNTH_DEFINES="YSMT_INT_SPARE=8 YSMT_FP_SPARE=8" SYNTH_OUT=build/syn/engine_small \
+      bash syn/synth_engine.sh
+
+The defines are written to ``synth.ys`` and to the report. Fewer spare
+registers shrink only the free lists and busy tables, which hold under a third
+of the engine's cells, so such a run is not much smaller than the full one.
+
 Cluster runs
 ------------
 

@@ -247,15 +247,21 @@ The script builds the programs and their reference logs into
 the tests. A program or testbench newer than all of its sources is not built
 again. Each test writes ``build/top/logs/NAME.log`` and the script prints one
 line per test in list order, with its run time, and a final line
-``N passed, N failed``. Three environment variables change the defaults.
+``N passed, N failed``. These environment variables change the defaults.
 
-=================  ========================================================
-Variable           Meaning
-=================  ========================================================
-``YSMT_BUILD``     Build folder (``build/top``)
-``YSMT_JOBS``      Parallel build jobs and tests (``nproc``, at most 8)
-``TEST_TIMEOUT``   Limit of one test in seconds (900)
-=================  ========================================================
+=======================  ========================================================
+Variable                 Meaning
+=======================  ========================================================
+``YSMT_BUILD``           Build folder (``build/top``)
+``YSMT_JOBS``            Parallel build jobs and tests (``nproc``, at most 8)
+``TEST_TIMEOUT``         Limit of one test in seconds (900)
+``YSMT_FILELIST``        Engine sources (``rtl/ysmt_engine.f``)
+``YSMT_VERILATOR_ARGS``  Further Verilator options, for example size defines
+``YSMT_TOP_OPT``         C++ optimization of the testbench (``-O2``)
+``YSMT_RUN_ARGS``        Further options of every test run
+=======================  ========================================================
+
+The last four serve the gate-level test (Gate-level checks below).
 
 The script exits non-zero when a test fails or cannot run. A test named in
 ``dv/tests/known_failures.list`` still runs, but its failure is reported as a
@@ -853,6 +859,65 @@ takes under 60 s. On an eight-core machine shared with other builds (load
 average above 20), one row took 180 s to 260 s against the reorder buffer test
 and 660 s to 810 s against the rename cluster test, most of it in the
 Verilator builds of the testbench.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist of a ``make synth-engine`` run. They are not part
+of CI. ``GATE_SYNTH`` names the run folder (``build/syn/engine`` by default),
+so you can check the netlist of any run, for example::
+
+    make gate-sim gate-x GATE_SYNTH=<tree>/build/syn/engine
+
+The size defines of a reduced run (``SYNTH_DEFINES`` of
+``syn/synth_engine.sh``) are read from its ``synth.ys``, and the testbench is
+built with the same defines.
+
+``make gate-sim`` runs ``dv/gate/gate_sim.sh``. It takes the units named in
+``GATE_UNITS`` from the netlist (the netlist's top, the whole engine, by
+default), flattens each with Yosys onto the cell functions of the ASAP7 Liberty
+files, and builds the top-level testbench with these netlists in place of the
+RTL of the same units. Verilator does not read the UDP tables of the platform's
+flop models, so the Liberty functions are used instead. A unit with several
+instances (a free list, a busy table, an issue queue) has one netlist module per
+instance and cannot be named. The build uses ``--x-initial unique --x-assign
+unique``, and the test runs with ``+verilator+rand+reset+2``, so every flop of
+the netlist and of the RTL starts from a random value. One four-thread test runs
+(``GATE_TEST``, ``mt4_random`` by default), with the usual checks of the
+reference model and the comparison with the Spike commit logs. The report is
+written to ``build/gate/sim/report.txt``.
+
+The register-file macros are modelled in ``dv/gate/ysmt_gate_regfile.v`` from
+the pin descriptions of their macro libraries. A row is written on the rising
+edge of ``wclk`` under ``wmask_in``, and the row at ``raddr_in`` is read on the
+rising edge of ``rclk`` and appears on ``rdata_out`` 218 ps later. The output
+holds while ``ren_in`` is low. A read of the row being written returns the old
+data, as the behavioural array does, because the library does not say. An
+unknown enable or address spoils the rows it can reach and the output.
+
+``make gate-x`` runs ``dv/gate/gate_x.sh``, which compiles the netlist with the
+platform's ``*RVT*.v`` and ``empty.v`` cell models and the macro models in
+Icarus. Nothing has an initial value, so every flop starts unknown. The harness
+``dv/gate/ysmt_gate_reset_tb.v`` drives idle inputs: no group, no completion or
+load status, every divider idle, no interrupt and an idle APB. It holds the
+reset for eight cycles, releases it a quarter cycle after a rising edge and
+samples the outputs in the middle of every cycle for 200 cycles. These control
+outputs must be known (neither X nor Z) in every cycle from the first cycle
+after the release (``GATE_X_KNOWN_BY``, 0 by default):
+
+* ``fe_accept_o``
+* the ``valid`` bit of every element of ``redirect_o``, ``issue_o``,
+  ``flush_o``, ``retire_o`` and ``rf_read_o``
+* ``apb_pready_o`` and ``apb_pslverr_o``
+
+The report in ``build/gate/x/report.txt`` gives the first cycle from which the
+control outputs stayed known and the number of unknown data and status bits in
+the last cycle, which is not checked.
+
+Both scripts fail when a tool, the netlist, a cell model, a Liberty file or a
+line of a report is missing.
+
+RESULTS_PLACEHOLDER
 
 Cover points
 ------------

@@ -126,7 +126,8 @@ peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$out/run_time.txt
 [ "$status" -eq 0 ] || fail "run_top.sh failed (exit $status), see $out/run_top.log"
 test_time=$(sed -nE "s/^\[run_top\] $test: PASS \(([0-9]+) s\)$/\1/p" "$out/run_top.log")
 [ -n "$test_time" ] || fail "no PASS line for $test in $out/run_top.log"
-cycles=$(grep -m 1 -oE '[0-9]+ cycles' "$out/logs/$test.log" || true)
+cycles=$(sed -nE "s/^$test: ([0-9]+ cycles, [0-9]+ retire slots).*/\1/p" "$out/logs/$test.log" | tail -1)
+[ -n "$cycles" ] || fail "no cycle count in $out/logs/$test.log"
 
 # Summarize
 {
@@ -137,7 +138,7 @@ cycles=$(grep -m 1 -oE '[0-9]+ cycles' "$out/logs/$test.log" || true)
   echo "defines: ${defines:-none}"
   echo "test: $test"
   echo "status: pass"
-  echo "simulated: ${cycles:-unknown cycles}"
+  echo "simulated: $cycles"
   echo "flatten time: $flatten_time s"
   echo "build and run time: $elapsed s, of which the test $test_time s"
   echo "peak memory: $((peak_kb / 1024)) MiB"

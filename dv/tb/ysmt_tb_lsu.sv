@@ -81,7 +81,8 @@ module ysmt_tb_lsu
   xlen_t miss_addresses[$];
   xlen_t conflict_addresses[$];
   logic [63:0] seed;
-  logic in_reset;
+  // Start outside reset, so the first reset loads the images from random initial values too
+  logic in_reset = 1'b0;
 
   // State
   store_entry_t store_queue_q[NumThreads][SqEntries];
