@@ -917,7 +917,37 @@ the last cycle, which is not checked.
 Both scripts fail when a tool, the netlist, a cell model, a Liberty file or a
 line of a report is missing.
 
-RESULTS_PLACEHOLDER
+Results
+~~~~~~~
+
+.. table:: Gate-level runs
+
+   ============================================  ========================  ==========================================
+   Run                                           Netlist at gate level     Result
+   ============================================  ========================  ==========================================
+   ``make gate-sim``, whole engine               639,755 cells             Not run, no netlist of the design of this
+                                                                           release was available
+   ``make gate-x``, whole engine                 639,755 cells             Not run, as above
+   ``make gate-sim GATE_SYNTH=build/syn/         ``ysmt_checkpoint``,      First run failed at cycle 170, see below.
+   engine_ysmt_checkpoint``                      2,842 cells and 11        Second run not finished
+                                                 ``fakeregfile_32x46``
+   ============================================  ========================  ==========================================
+
+The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
+syn/synth_engine.sh`` and is the only unit whose netlist was simulated in the
+engine. Its first run failed because the LSU model skipped loading the memory
+images when its reset flag started at one, so the first load returned a random
+word. The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault
+was in the testbench, and the flag now starts at zero.
+
+The whole engine has not been simulated at gate level. A Verilator build of the
+flat checkpoint netlist alone (``verilator --cc`` on the output of the
+flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 639,755
+cells of the engine would give about 600 MB of C++. That build has not been
+tried. A reduced run with eight spare
+registers of each class keeps four threads but saves only about a tenth of the
+cells (Synthesis and timing, Reduced runs). The RTL of that size passes
+``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``.
 
 Cover points
 ------------
