@@ -917,25 +917,26 @@ the last cycle, which is not checked.
 Both scripts fail when a tool, the netlist, a cell model, a Liberty file or a
 line of a report is missing.
 
-Results
-~~~~~~~
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
 .. table:: Gate-level runs
 
-   ============================================  ========================  ==========================================
-   Run                                           Netlist at gate level     Result
-   ============================================  ========================  ==========================================
-   ``make gate-sim``, whole engine               639,755 cells             Not run, no netlist of the design of this
-                                                                           release was available
-   ``make gate-x``, whole engine                 639,755 cells             Not run, as above
-   ``make gate-sim GATE_SYNTH=build/syn/         ``ysmt_checkpoint``,      First run failed at cycle 170, see below.
-   engine_ysmt_checkpoint``                      2,842 cells and 11        Second run not finished
-                                                 ``fakeregfile_32x46``
-   ============================================  ========================  ==========================================
+   ==================  ============================  ==================================================
+   Target              Netlist at gate level         Result
+   ==================  ============================  ==================================================
+   ``make gate-sim``   Whole engine, 639,755 cells   Not run, no netlist of the design of this release
+                                                     was available
+   ``make gate-x``     Whole engine, 639,755 cells   Not run, as above
+   ``make gate-sim``   ``ysmt_checkpoint``, 2,842    First run failed at cycle 170 (see below), second
+                       cells, 11 macros              run not finished
+   ==================  ============================  ==================================================
 
 The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
-syn/synth_engine.sh`` and is the only unit whose netlist was simulated in the
-engine. Its first run failed because the LSU model skipped loading the memory
+syn/synth_engine.sh`` and was run with
+``GATE_SYNTH=build/syn/engine_ysmt_checkpoint``. It is the only unit whose
+netlist has been simulated in the engine, and the only one with the
+``fakeregfile_32x46`` macros. Its first run failed because the LSU model skipped loading the memory
 images when its reset flag started at one, so the first load returned a random
 word. The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault
 was in the testbench, and the flag now starts at zero.
