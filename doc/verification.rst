@@ -928,8 +928,8 @@ Gate-level results
    ``make gate-sim``   Whole engine, 639,755 cells   Not run, no netlist of the design of this release
                                                      was available
    ``make gate-x``     Whole engine, 639,755 cells   Not run, as above
-   ``make gate-sim``   ``ysmt_checkpoint``, 2,842    First run failed at cycle 170 (see below), second
-                       cells, 11 macros              run not finished
+   ``make gate-sim``   ``ysmt_checkpoint``, 2,842    ``mt4_random`` passed, 2,098 cycles, 2,929 retire
+                       cells, 11 macros              slots, after a testbench fix (see below)
    ==================  ============================  ==================================================
 
 The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
@@ -939,7 +939,10 @@ netlist has been simulated in the engine, and the only one with the
 ``fakeregfile_32x46`` macros. Its first run failed because the LSU model skipped loading the memory
 images when its reset flag started at one, so the first load returned a random
 word. The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault
-was in the testbench, and the flag now starts at zero.
+was in the testbench, and the flag now starts at zero. The second run passed.
+Its 218 mispredict flushes restored 178 maps from the checkpoint macros in F+1.
+It took 2,704 s, nearly all of it the testbench build on an eight-core machine
+with a load average of 40 to 65, and at most 887 MiB of memory.
 
 The whole engine has not been simulated at gate level. A Verilator build of the
 flat checkpoint netlist alone (``verilator --cc`` on the output of the
