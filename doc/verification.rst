@@ -935,23 +935,27 @@ Gate-level results
 The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
 syn/synth_engine.sh`` and was run with
 ``GATE_SYNTH=build/syn/engine_ysmt_checkpoint``. It is the only unit whose
-netlist has been simulated in the engine, and the only one with the
-``fakeregfile_32x46`` macros. Its first run failed because the LSU model skipped loading the memory
-images when its reset flag started at one, so the first load returned a random
-word. The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault
-was in the testbench, and the flag now starts at zero. The second run passed.
-Its 218 mispredict flushes restored 178 maps from the checkpoint macros in F+1.
-It took 2,704 s, nearly all of it the testbench build on an eight-core machine
+netlist has been simulated in the engine, so the model of
+``fakeregfile_32x46`` has run in a test and the model of ``fakeregfile_64x64``
+(the trace RAMs of the reorder buffer) has not.
+
+The first run failed because the LSU model skipped loading the memory images
+when its reset flag started at one, so the first load returned a random word.
+The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault was
+in the testbench, and the flag now starts at zero. The second run passed. Its
+218 mispredict flushes restored 178 maps from the checkpoint macros in F+1. It
+took 2,704 s, nearly all of it the testbench build on an eight-core machine
 with a load average of 40 to 65, and at most 887 MiB of memory.
 
 The whole engine has not been simulated at gate level. A Verilator build of the
 flat checkpoint netlist alone (``verilator --cc`` on the output of the
 flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 639,755
 cells of the engine would give about 600 MB of C++. That build has not been
-tried. A reduced run with eight spare
-registers of each class keeps four threads but saves only about a tenth of the
-cells (Synthesis and timing, Reduced runs). The RTL of that size passes
-``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``.
+tried. A reduced run with eight spare registers of each class keeps four
+threads but shrinks only the free lists and busy tables (Synthesis and timing,
+Reduced runs), and no such run has been finished. The RTL of that size passes
+``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``
+(``dv/scripts/run_top.sh`` with the two defines in ``YSMT_VERILATOR_ARGS``).
 
 Cover points
 ------------
