@@ -247,15 +247,21 @@ The script builds the programs and their reference logs into
 the tests. A program or testbench newer than all of its sources is not built
 again. Each test writes ``build/top/logs/NAME.log`` and the script prints one
 line per test in list order, with its run time, and a final line
-``N passed, N failed``. Three environment variables change the defaults.
+``N passed, N failed``. These environment variables change the defaults.
 
-=================  ========================================================
-Variable           Meaning
-=================  ========================================================
-``YSMT_BUILD``     Build folder (``build/top``)
-``YSMT_JOBS``      Parallel build jobs and tests (``nproc``, at most 8)
-``TEST_TIMEOUT``   Limit of one test in seconds (900)
-=================  ========================================================
+=======================  ========================================================
+Variable                 Meaning
+=======================  ========================================================
+``YSMT_BUILD``           Build folder (``build/top``)
+``YSMT_JOBS``            Parallel build jobs and tests (``nproc``, at most 8)
+``TEST_TIMEOUT``         Limit of one test in seconds (900)
+``YSMT_FILELIST``        Engine sources (``rtl/ysmt_engine.f``)
+``YSMT_VERILATOR_ARGS``  Further Verilator options, for example size defines
+``YSMT_TOP_OPT``         C++ optimization of the testbench (``-O2``)
+``YSMT_RUN_ARGS``        Further options of every test run
+=======================  ========================================================
+
+The last four serve the gate-level test (Gate-level checks below).
 
 The script exits non-zero when a test fails or cannot run. A test named in
 ``dv/tests/known_failures.list`` still runs, but its failure is reported as a
@@ -894,6 +900,103 @@ of 9 to 12 minutes on eight idle cores (``MUTANTS_JOBS=8``), where the longest
 row, m44 against the schedule testbench, sets the end, and about 36 minutes on
 two cores (``taskset -c 0,1`` with ``YSMT_JOBS=2``). Neither estimate was
 measured.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist of a ``make synth-engine`` run. They are not part
+of CI. ``GATE_SYNTH`` names the run folder (``build/syn/engine`` by default),
+so you can check the netlist of any run, for example::
+
+    make gate-sim gate-x GATE_SYNTH=<tree>/build/syn/engine
+
+The size defines of a reduced run (``SYNTH_DEFINES`` of
+``syn/synth_engine.sh``) are read from its ``synth.ys``, and the testbench is
+built with the same defines.
+
+``make gate-sim`` runs ``dv/gate/gate_sim.sh``. It takes the units named in
+``GATE_UNITS`` from the netlist (the netlist's top, the whole engine, by
+default), flattens each with Yosys onto the cell functions of the ASAP7 Liberty
+files, and builds the top-level testbench with these netlists in place of the
+RTL of the same units. Verilator does not read the UDP tables of the platform's
+flop models, so the Liberty functions are used instead. A unit with several
+instances (a free list, a busy table, an issue queue) has one netlist module per
+instance and cannot be named. The build uses ``--x-initial unique --x-assign
+unique``, and the test runs with ``+verilator+rand+reset+2``, so every flop of
+the netlist and of the RTL starts from a random value. One four-thread test runs
+(``GATE_TEST``, ``mt4_random`` by default), with the usual checks of the
+reference model and the comparison with the Spike commit logs. The report is
+written to ``build/gate/sim/report.txt``.
+
+The register-file macros are modelled in ``dv/gate/ysmt_gate_regfile.v`` from
+the pin descriptions of their macro libraries. A row is written on the rising
+edge of ``wclk`` under ``wmask_in``, and the row at ``raddr_in`` is read on the
+rising edge of ``rclk`` and appears on ``rdata_out`` 218 ps later. The output
+holds while ``ren_in`` is low. A read of the row being written returns the old
+data, as the behavioural array does, because the library does not say. An
+unknown enable or address spoils the rows it can reach and the output.
+
+``make gate-x`` runs ``dv/gate/gate_x.sh``, which compiles the netlist with the
+platform's ``*RVT*.v`` and ``empty.v`` cell models and the macro models in
+Icarus. Nothing has an initial value, so every flop starts unknown. The harness
+``dv/gate/ysmt_gate_reset_tb.v`` drives idle inputs: no group, no completion or
+load status, every divider idle, no interrupt and an idle APB. It holds the
+reset for eight cycles, releases it a quarter cycle after a rising edge and
+samples the outputs in the middle of every cycle for 200 cycles. These control
+outputs must be known (neither X nor Z) in every cycle from the first cycle
+after the release (``GATE_X_KNOWN_BY``, 0 by default):
+
+* ``fe_accept_o``
+* the ``valid`` bit of every element of ``redirect_o``, ``issue_o``,
+  ``flush_o``, ``retire_o`` and ``rf_read_o``
+* ``apb_pready_o`` and ``apb_pslverr_o``
+
+The report in ``build/gate/x/report.txt`` gives the first cycle from which the
+control outputs stayed known and the number of unknown data and status bits in
+the last cycle, which is not checked.
+
+Both scripts fail when a tool, the netlist, a cell model, a Liberty file or a
+line of a report is missing.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+.. table:: Gate-level runs
+
+   ==================  ============================  ==================================================
+   Target              Netlist at gate level         Result
+   ==================  ============================  ==================================================
+   ``make gate-sim``   Whole engine, 639,755 cells   Not run, no netlist of the design of this release
+                                                     was available
+   ``make gate-x``     Whole engine, 639,755 cells   Not run, as above
+   ``make gate-sim``   ``ysmt_checkpoint``, 2,842    ``mt4_random`` passed, 2,098 cycles, 2,929 retire
+                       cells, 11 macros              slots, after a testbench fix (see below)
+   ==================  ============================  ==================================================
+
+The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
+syn/synth_engine.sh`` and was run with
+``GATE_SYNTH=build/syn/engine_ysmt_checkpoint``. It is the only unit whose
+netlist has been simulated in the engine, so the model of
+``fakeregfile_32x46`` has run in a test and the model of ``fakeregfile_64x64``
+(the trace RAMs of the reorder buffer) has not.
+
+The first run failed because the LSU model skipped loading the memory images
+when its reset flag started at one, so the first load returned a random word.
+The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault was
+in the testbench, and the flag now starts at zero. The second run passed. Its
+218 mispredict flushes restored 178 maps from the checkpoint macros in F+1. It
+took 2,704 s, nearly all of it the testbench build on an eight-core machine
+with a load average of 40 to 65, and at most 887 MiB of memory.
+
+The whole engine has not been simulated at gate level. A Verilator build of the
+flat checkpoint netlist alone (``verilator --cc`` on the output of the
+flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 639,755
+cells of the engine would give about 600 MB of C++. That build has not been
+tried. A reduced run with eight spare registers of each class keeps four
+threads but shrinks only the free lists and busy tables (Synthesis and timing,
+Reduced runs), and no such run has been finished. The RTL of that size passes
+``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``
+(``dv/scripts/run_top.sh`` with the two defines in ``YSMT_VERILATOR_ARGS``).
 
 Cover points
 ------------
