@@ -203,6 +203,16 @@ the K entries leave ``rob_count``:
   a restore decided in it can cancel the walk-back that the walker picked. No
   two threads may be walked back in the same cycle. D is
   therefore checked exactly whenever the other walk-backs are.
+* A mispredict of the thread's own branch that holds a checkpoint pauses its
+  walk-back in the completion cycle, also when a head event chosen in that
+  cycle drops the restore. When such a cycle falls in the window from F+1 to
+  the departure, D is counted over the window instead: it must lie between
+  the cycles in which the walker certainly did not step the thread (another
+  thread's derived step, a certain pause) and those in which it possibly did
+  not (another thread's moved walk-back, a restore that ended another thread's
+  walk-back, a pause of a branch that may hold a checkpoint). When no cycle is
+  uncertain, D is checked exactly and the steps, with their register counts,
+  are the remaining cycles.
 * While the entries stay, D is bounded from above by the cycles, counted from
   F, in which another thread had killed entries still in ``rob_count`` or had
   flushed in the two cycles before. The test fails when the entries are still
@@ -212,10 +222,24 @@ the K entries leave ``rob_count``:
   leave exactly in F+1 of the mispredict, and the register counts must be
   exact again from its F+2.
 * Any other second flush of a thread before its killed entries have left moves
-  the walk-back. The specification does not give the steps of a moved walk-back,
-  so only its bounds are checked: all entries leave in one cycle, no earlier
-  than F+1+ceil(K/4) counted from the first flush with the entries of both.
-  Any cycle of it can then count towards the walker delay of another thread.
+  the walk-back, which then walks the entries of both flushes. All entries
+  leave in one cycle L, no earlier than F+1 of the second flush, and D is
+  derived as L-F-1-ceil(K/4) from the first flush F, with K the entries of both.
+  D is counted over the window from F+1 to L as above, so it is checked
+  exactly when no cycle of the window is uncertain. The register counts of a
+  moved walk-back are not compared again after the departure, only against
+  their range.
+
+The model follows the checkpoint rule of the rename chapter to know which
+branches hold one: a branch takes a checkpoint in R2 when its thread holds
+fewer than eight and one of the 24 is free. The ports show when a checkpoint
+is given back (the completion of a correct branch, a flush that kills it, a
+restore) but not the cycle from which rename can reuse it, so a checkpoint
+given back up to three cycles before R2 counts as possibly held, and a branch
+whose count falls in that range may or may not hold one. The summary line
+``TLM walker`` gives the moved walk-backs whose D was checked exactly, the
+walk-backs paused by a mispredict of their own thread and the branches with
+and without a checkpoint and undecided.
 
 Until the departure is known, the register counts are compared against a
 range, because the killed destinations may have left in any number from F+2
@@ -264,7 +288,13 @@ known issue and does not fail the script.
 ``dv/tests/tests.list`` holds one test per line: the name, the program and the
 plusargs. The program is a case of ``dv/tests/cases`` or
 ``random:SEED[:LENGTH[:KINDS]]``, a program from the random generator with the
-given seed, body length and instruction kinds, and it runs on thread 0. A
+given seed, body length and instruction kinds, and it runs on thread 0. The
+kinds ``dense`` select the load-dependent mix instead: a quarter of the body
+are loads, most of them followed at once by an ALU chain on their result, by a
+load whose address is their result (a table of pointers at the start of the
+data area, which the stores of that mix never write), or by a load at an
+address computed from it, and half of the ALU sources are among the last four
+destinations. A
 program named in ``dv/tests/cases/variants.list`` is built from another case
 with the defines given there. For example, ``mt_int_stream`` is
 ``mt_bandwidth`` built with ``LOOP_COUNT=320``. A test
@@ -327,6 +357,15 @@ Spike writes for that program run alone.
    ``+storm_thread=T``       Fail when thread T had fewer than 100 misses and
                              conflicts applied, or the other threads fewer than 100
                              progress samples while it replayed
+   ``+replay_rate_report``   Print the replayed share of all issues after the drain
+                             without a target
+   ``+retire_rate``          Print each thread's retired micro-ops per cycle, from
+                             reset to the last retirement of its program
+   ``+load_near_min_pct=N``  Fail when fewer than N percent of the retired loads
+                             have their result read within the next four retired
+                             micro-ops of their thread
+   ``+tlm_cover=NAME,...``   Cover points of the reference model that must be
+                             reached (see below)
    ========================  =========================================================
 
 A measurement window must close before the first thread ends its program,
@@ -338,7 +377,14 @@ The neighbor models take ``+seed``, ``+mispredict_pct``, ``+mispredict_pc``,
 ``+miss_latency``, ``+conflict_pct`` and ``+conflict_latency``. The LSU model
 also takes ``+miss_address`` and ``+conflict_address``, lists of 8-byte words
 whose loads always miss, or conflict the first time, which the replay tests use
-to place a miss on one load.
+to place a miss on one load. ``+mispredict_pc`` is a list of branch pcs that
+the front end always mispredicts.
+
+The reference model prints every load-dependence figure on the line
+``TLM load dependence``. It follows the architectural registers of each
+thread's retired stream: a micro-op is load-dependent when a source was last
+written by a load, and a load is read near when a micro-op at most four
+positions younger reads its result.
 
 Test plan
 ---------
@@ -379,6 +425,15 @@ are on and every test ends with the drain check.
    ``checkpoint_exhaustion``           A branch-dense thread that runs out of checkpoints
    ``store_then_full_flush``           A trap and a refetch right after a store commits, the store
                                        must survive and be read back
+   ``store_flush_close``               Stores each followed by an environment call, a breakpoint or a
+                                       misaligned load, so the full flush comes three cycles after the
+                                       store commits, and every store read back after the trap
+   ``walk_moved_restore``              Branch B, without a checkpoint, is walked back over a long wrong
+                                       path, and an older branch A resolves during the walk-back: without
+                                       a checkpoint it moves the walk-back, with one it restores and ends
+                                       it. A misaligned load older than A sweeps the cycle of its
+                                       exception across A's resolution, so the head event drops A's
+                                       restore in one of them
    ``div_behind_mul``                  A divide behind a stream of multiplies, within the progress bound
    ``store_stream_credits``            More consecutive stores than the store queue holds
    ``replay_shadow_mispredict``        Load replay shadows that span a mispredict of the same thread
@@ -420,6 +475,11 @@ always hit, because load misses and bank conflicts need the replay unit.
                                        back at once, so the walker delay of a thread is not zero
    ``mt4_div_progress``,               Divides of four threads, within the progress bound (review
    ``mt4_muldiv``                      finding 9)
+   ``walk_moved_three``                ``walk_moved`` on three threads, whose walk-backs wait for each
+                                       other, so a restore can cancel the walker's pick
+   ``walk_truncated_row``              ``walk_moved`` beside three ``share_fill`` threads that fill the
+                                       reorder buffer, so the rows behind a truncation are taken again
+                                       as soon as they are released
    ``mt_flush_select_s11`` to          Wrong-path loads, multiplies and FP micro-ops that are ready when
    ``mt_flush_select_s13``             their thread flushes, while other threads run at their register
                                        limit and consume new registers at once (review finding 4)
@@ -470,6 +530,9 @@ above in every cycle.
    ``mt4_replay_random_s93``         thread, on four seeds. Seed 89 uses a miss latency of 6 cycles and
                                      bank conflicts of 2 cycles, seed 93 refills in S+5
    ``replay_rate_four_threads``      Replay target, see below
+   ``replay_rate_dense``             Replay target on four programs of the load-dependent mix, see below
+   ``replay_rate_dense_``            The same programs with ``REPLAY_THRESHOLD`` at 65,535, which keeps
+   ``unthrottled``                   the throttle off, for its throughput cost
    ``replay_storm_progress``         Thread 1 follows a ring of pointers with long dependent chains while
                                      every one of its loads misses (refill after 6 cycles) or conflicts
                                      (30%). The other threads run random programs, and the progress
@@ -489,6 +552,14 @@ with 20% of loads missing, no conflicts, and the reset values of
 ``REPLAY_THRESHOLD`` and ``REPLAY_DECAY``. After the drain it reads
 ``THREAD_REPLAYED`` and ``THREAD_ISSUED`` of the four threads and fails unless
 the replayed issues are below 10% of all issues.
+
+In that mix a load's result is rarely read within the hit window, so
+``replay_rate_dense`` measures the same target on four programs of the
+load-dependent mix (``random:SEED:1000:dense``), again with 20% of loads
+missing and the reset throttle values. It fails when fewer than half of the
+retired loads are read within the next four micro-ops. Its companion
+``replay_rate_dense_unthrottled`` runs the same programs with the throttle
+off, and both print every thread's retired micro-ops per cycle.
 
 Shares, static mode and the miss throttle
 -----------------------------------------
@@ -856,6 +927,29 @@ Verilator builds of the testbench.
 
 Cover points
 ------------
+
+The reference model counts these cover points from the ports, and a test that
+names one in ``+tlm_cover`` fails when it is never reached. A name it does not
+know fails the test too.
+
+* ``walk_moved``, a walk-back moved by a second flush of its thread, with D
+  checked exactly.
+* ``walk_restore_pause``, a walk-back ended by the restore of an older
+  mispredict whose branch holds a checkpoint for certain, so the walker paused
+  the thread in the cycle the restore was decided.
+* ``walk_dropped_restore_pause``, a walk-back paused in the cycle of a
+  mispredict with a checkpoint that a head event of the same cycle dropped,
+  counted in an exact D.
+* ``walker_pick_cancelled``, a cycle of a thread's walker delay explained only
+  by a restore, decided in that cycle, that ended another thread's walk-back.
+* ``truncated_row_taken``, a walk-back whose truncation released at least one
+  row, after which the threads hold all 64 rows within two cycles of the
+  release. The rows are counted from sequence numbers, with the heads from the
+  retire port, which are two cycles late.
+* ``store_flush_next``, a full flush three cycles after the commit of a store
+  of its thread, the earliest that the recovery timing allows.
+* ``store_flush_before_retire``, a full flush within two cycles of the commit
+  of a store, before the store appears on the retire port.
 
 These events are to be collected once coverage runs. Most of them can be
 counted from the ports by the reference model.

@@ -28,6 +28,12 @@ GROUPS = [
     (FP_MEM, 4), (FP_MOVE, 3), (FP_SIGN, 3), (BRANCH, 10), (JUMP, 3),
 ]
 
+# Mix of the load-dependent body, in which loads feed their dependents as compiled code does
+DENSE_GROUPS = [
+    (ALU_RR, 22), (ALU_RI, 22), (UPPER, 2), (MUL, 4), (DIV, 1), (LOAD, 25), (STORE, 8),
+    (FP_MEM, 2), (FP_MOVE, 2), (FP_SIGN, 2), (BRANCH, 8), (JUMP, 2),
+]
+
 WIDTH = {"b": 1, "h": 2, "w": 4, "d": 8}
 
 # x8 holds the data base and x9 the loop counter, so neither is ever a destination
@@ -38,6 +44,11 @@ SOURCE_REGS = [f"x{n}" for n in range(32)]
 FP_REGS = [f"f{n}" for n in range(32)]
 
 SCRATCH_BYTES = 2048
+
+# The load-dependent mix keeps a table of pointers into the scratch area in its first bytes,
+# which its stores never write
+POINTER_BYTES = 256
+POINTER_SPAN = 220
 SPECIAL_VALUES = [
     0, 1, 2, 0xFFFFFFFFFFFFFFFF, 0x8000000000000000, 0x7FFFFFFFFFFFFFFF,
     0xFFFFFFFF80000000, 0x000000007FFFFFFF, 0x0000000080000000, 0x00000000FFFFFFFF,
@@ -46,12 +57,14 @@ SPECIAL_VALUES = [
 
 
 class Generator:
-    def __init__(self, seed, kinds, loops):
+    def __init__(self, seed, kinds, loops, dense=False):
         self.rng = random.Random(seed)
         self.kinds = kinds
         self.loops = loops
+        self.dense = dense
         self.labels = 0
         self.lines = []
+        self.recent = []
 
     def label(self):
         self.labels += 1
@@ -67,10 +80,24 @@ class Generator:
         return value
 
     def dest(self):
-        return "x0" if self.rng.random() < 0.03 else self.rng.choice(DEST_REGS)
+        if self.rng.random() < 0.03:
+            return "x0"
+        return self.written(self.rng.choice(DEST_REGS))
+
+    # Remember the last integer destinations, so the dense mix can chain on them
+    def written(self, reg):
+        if self.dense and reg != "x0":
+            self.recent = ([reg] + [r for r in self.recent if r != reg])[:4]
+        return reg
 
     def source(self):
+        if self.dense and self.recent and self.rng.random() < 0.5:
+            return self.rng.choice(self.recent)
         return self.rng.choice(SOURCE_REGS)
+
+    def store_offset(self, width):
+        low = POINTER_BYTES // width if self.dense else 0
+        return self.rng.randrange(low, SCRATCH_BYTES // width) * width
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -78,7 +105,7 @@ class Generator:
     def pick_kind(self):
         if self.kinds:
             return self.rng.choice(self.kinds)
-        groups, weights = zip(*GROUPS)
+        groups, weights = zip(*(DENSE_GROUPS if self.dense else GROUPS))
         return self.rng.choice(self.rng.choices(groups, weights)[0])
 
     # Instructions that neither branch nor loop
@@ -104,7 +131,7 @@ class Generator:
             self.emit(f"{kind} {target}, {offset}({BASE_REG})")
         elif kind in STORE or kind == "fsd":
             width = 8 if kind == "fsd" else WIDTH[kind[1]]
-            offset = rng.randrange(0, SCRATCH_BYTES // width) * width
+            offset = self.store_offset(width)
             data = rng.choice(FP_REGS) if kind == "fsd" else self.source()
             self.emit(f"{kind} {data}, {offset}({BASE_REG})")
         elif kind == "fmv.x.d":
@@ -115,6 +142,51 @@ class Generator:
             self.emit(f"{kind} {rng.choice(FP_REGS)}, {rng.choice(FP_REGS)}, {rng.choice(FP_REGS)}")
         else:
             raise ValueError(kind)
+
+    # A load of the dense mix with its dependents
+    def dense_load(self, kind):
+        rng = self.rng
+        pick = rng.random()
+        value = rng.choice(DEST_REGS)
+        if pick < 0.35:
+            # Dependent ALU chain right behind the load
+            self.plain(kind)
+            self.lines[-1] = self.lines[-1].replace(self.lines[-1].split()[1], value + ",", 1)
+            self.written(value)
+            for _ in range(rng.randint(1, 3)):
+                result = rng.choice(DEST_REGS)
+                if rng.random() < 0.5:
+                    op = rng.choice(["add", "sub", "xor", "or", "and", "addw", "sll"])
+                    self.emit(f"{op} {result}, {value}, {self.rng.choice(SOURCE_REGS)}")
+                else:
+                    op = rng.choice(["addi", "xori", "andi", "ori", "addiw"])
+                    self.emit(f"{op} {result}, {value}, {rng.randrange(-2048, 2048)}")
+                value = self.written(result)
+        elif pick < 0.6:
+            # Pointer chase, the second load's address is the first load's result
+            slot = rng.randrange(POINTER_BYTES // 8)
+            self.emit(f"ld {value}, {8 * slot}({BASE_REG})")
+            data = rng.choice(DEST_REGS)
+            self.emit(f"ld {data}, {8 * rng.randrange(3)}({value})")
+            self.written(data)
+            if rng.random() < 0.6:
+                result = rng.choice(DEST_REGS)
+                self.emit(f"add {result}, {data}, {self.rng.choice(SOURCE_REGS)}")
+                self.written(result)
+        elif pick < 0.8:
+            # Indexed load, the address is computed from a loaded value
+            self.emit(f"ld {value}, {8 * rng.randrange(SCRATCH_BYTES // 8)}({BASE_REG})")
+            index = rng.choice(DEST_REGS)
+            self.emit(f"andi {index}, {value}, 0x3f8")
+            self.emit(f"add {index}, {index}, {BASE_REG}")
+            data = rng.choice(DEST_REGS)
+            self.emit(f"{rng.choice(['ld', 'lw', 'lhu', 'lbu'])} {data}, {POINTER_BYTES}({index})")
+            self.written(data)
+        else:
+            # Load whose result is read later, or never
+            self.plain(kind)
+            if kind != "fld":
+                self.written(self.lines[-1].split()[1].rstrip(","))
 
     # Divide corner cases outside the single-instruction mode
     def divide_corner(self):
@@ -150,6 +222,8 @@ class Generator:
                     self.emit(f"jalr {link}, 0({address})")
                 else:
                     self.emit(f"{kind} {self.source()}, {self.source()}, {target}")
+            elif self.dense and kind in LOAD:
+                self.dense_load(kind)
             else:
                 self.plain(kind)
 
@@ -184,7 +258,12 @@ class Generator:
         out.append("  // Body")
         out += self.lines
         out += ["", "  TEST_PASS", "", "  TEST_DATA", "  .balign 8", "scratch:"]
-        for _ in range(SCRATCH_BYTES // 8):
+        first = 0
+        if self.dense:
+            first = POINTER_BYTES // 8
+            for _ in range(first):
+                out.append(f"  .dword scratch + {POINTER_BYTES + 8 * rng.randrange(POINTER_SPAN)}")
+        for _ in range(first, SCRATCH_BYTES // 8):
             out.append(f"  .dword 0x{self.value64():016x}")
         out += ["", "  TEST_HOST_WORDS", ""]
         return "\n".join(out)
@@ -196,6 +275,8 @@ def main():
     parser.add_argument("--length", type=int, default=300, help="body items")
     parser.add_argument("--only", help="comma-separated instruction kinds for the body")
     parser.add_argument("--no-loops", action="store_true")
+    parser.add_argument("--dense", action="store_true",
+                        help="load-dependent mix: most loads feed an ALU chain or another load's address")
     parser.add_argument("--out", help="output file (default stdout)")
     parser.add_argument("--list-kinds", action="store_true")
     args = parser.parse_args()
@@ -217,7 +298,9 @@ def main():
         command += f" --only {args.only}"
     if args.no_loops:
         command += " --no-loops"
-    text = Generator(args.seed, kinds, not args.no_loops).program(args.length, command)
+    if args.dense:
+        command += " --dense"
+    text = Generator(args.seed, kinds, not args.no_loops, args.dense).program(args.length, command)
     if args.out:
         with open(args.out, "w") as handle:
             handle.write(text)

@@ -81,7 +81,8 @@ thread_programs() {
   done
 }
 
-# Map a program to its stem and its build-list line
+# Map a program to its stem and its build-list line. The kinds field dense selects the
+# load-dependent mix of the generator
 program_stem() {
   local field=$1
   if [[ $field == random:* ]]; then
@@ -100,7 +101,11 @@ program_line() {
     IFS=: read -r _ seed length only <<<"$field"
     local line
     line="$(program_stem "$field") $thread --seed $seed --length ${length:-300}"
-    [ -n "${only:-}" ] && line="$line --only $only"
+    if [ "${only:-}" = dense ]; then
+      line="$line --dense"
+    elif [ -n "${only:-}" ]; then
+      line="$line --only $only"
+    fi
     echo "$line"
   else
     echo "$field $thread"

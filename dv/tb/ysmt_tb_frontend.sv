@@ -58,8 +58,7 @@ module ysmt_tb_frontend
   int unsigned mispredict_pct;
   int unsigned gap_pct;
   logic full_groups;
-  xlen_t mispredict_pc;
-  logic mispredict_pc_set;
+  xlen_t mispredict_pcs[$];
   logic [63:0] seed;
 
   // Fetch state
@@ -76,12 +75,34 @@ module ysmt_tb_frontend
 
   `include "ysmt_tb_image.svh"
 
+  // Read a comma-separated list of branch pcs to mispredict
+  function automatic void parse_pcs(string text);
+    string item;
+    xlen_t pc;
+    item = "";
+    for (int position = 0; position <= text.len(); position++) begin
+      if (position == text.len() || text[position] == ",") begin
+        if (item.len() > 0 && $sscanf(item, "%h", pc) == 1) mispredict_pcs.push_back(pc);
+        item = "";
+      end else begin
+        item = {item, text.substr(position, position)};
+      end
+    end
+  endfunction
+
+  function automatic bit listed_mispredict(xlen_t pc);
+    foreach (mispredict_pcs[position]) begin
+      if (mispredict_pcs[position] == pc) return 1;
+    end
+    return 0;
+  endfunction
+
   initial begin
+    string text;
     if (!$value$plusargs("mispredict_pct=%d", mispredict_pct)) mispredict_pct = 0;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 0;
     full_groups = $test$plusargs("fe_full_groups");
-    mispredict_pc_set = $value$plusargs("mispredict_pc=%h", mispredict_pc);
-    if (!mispredict_pc_set) mispredict_pc = '0;
+    if ($value$plusargs("mispredict_pc=%s", text)) parse_pcs(text);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       if (!$value$plusargs($sformatf("start_pc%0d=%%h", thread), start_pc[thread])) begin
@@ -378,7 +399,7 @@ module ysmt_tb_frontend
           logic [IndexW-1:0] tail;
           uop = decode(pc, fetch_word(pc, thread), thread);
           random = next_random(random);
-          if (uop.branch && ((mispredict_pc_set && uop.pc == mispredict_pc) ||
+          if (uop.branch && (listed_mispredict(uop.pc) ||
                              random % 100 < 64'(mispredict_pct))) begin
             uop.pred_npc = wrong_target(uop.pc, uop.insn, uop.pred_npc);
           end

@@ -35,6 +35,9 @@ module ysmt_tb_measure
   longint retired_alone;
   longint retired_shared;
   longint fair_retired[NumThreads];
+  bit     retire_rate;
+  longint thread_retired[NumThreads];
+  longint thread_done_at[NumThreads];
   int unsigned errors;
 
   assign error_count_o = errors;
@@ -50,7 +53,12 @@ module ysmt_tb_measure
     renamed_shared = 0;
     retired_alone = 0;
     retired_shared = 0;
-    for (int t = 0; t < NumThreads; t++) fair_retired[t] = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      fair_retired[t] = 0;
+      thread_retired[t] = 0;
+      thread_done_at[t] = 0;
+    end
+    retire_rate = $test$plusargs("retire_rate");
     if (!$value$plusargs("rename_from=%d", rename_from)) rename_from = 1000;
     if (!$value$plusargs("rename_window=%d", rename_window)) rename_window = 0;
     rename_target = 3.5;
@@ -83,11 +91,15 @@ module ysmt_tb_measure
         if (t == rate_thread && inside_window(shared_from, rate_window))
           renamed_shared += longint'(fe_accept_i[t]);
       end
+      for (int t = 0; t < NumThreads; t++) begin
+        if (thread_done_at[t] == 0 && active_i[t] && done_i[t]) thread_done_at[t] = cycle;
+      end
       for (int i = 0; i < NumRetireSlots; i++) begin
         int t;
         if (!retire_i[i].valid || retire_i[i].trap) continue;
         t = int'(retire_i[i].thread);
         if (inside_window(fair_from, fair_window)) fair_retired[t]++;
+        if (thread_done_at[t] == 0) thread_retired[t]++;
         if (t == rate_thread && inside_window(alone_from, rate_window)) retired_alone++;
         if (t == rate_thread && inside_window(shared_from, rate_window)) retired_shared++;
       end
@@ -147,6 +159,19 @@ module ysmt_tb_measure
       if (window_short("fairness", fair_from + fair_window)) begin
       end else if (threads < 2 || worst > fair_tolerance_pct)
         fail($sformatf("retired counts differ by up to %0.2f%% from the mean", worst));
+    end
+
+    if (retire_rate) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        if (!active_i[t]) continue;
+        if (thread_done_at[t] == 0) begin
+          fail($sformatf("retire rate of thread %0d not measured: its program did not end", t));
+          continue;
+        end
+        $display("MEASURE retire rate: thread %0d retired %0d micro-ops in %0d cycles, %0.3f per cycle",
+                 t, thread_retired[t], thread_done_at[t],
+                 real'(thread_retired[t]) / real'(thread_done_at[t]));
+      end
     end
 
     if (rate_thread >= 0 && rate_window != 0) begin

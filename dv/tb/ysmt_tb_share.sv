@@ -101,6 +101,7 @@ module ysmt_tb_share
   // Cover points
   longint             lent_wakes;
   longint             double_flush_last_reg;
+  longint             double_flush_cycles;
   longint             checkpoint_full_branches;
   string              required_covers;
 
@@ -731,7 +732,23 @@ module ysmt_tb_share
         end
       end
     end
-    if (flushing < 2 || taker < 0 || int_taken == 0 || int_total + Width < IntSpare) return;
+    if (flushing < 2) return;
+    double_flush_cycles++;
+    if (taker < 0 || int_taken == 0 || int_total + Width < IntSpare) begin
+      // Show what the other threads did in a cycle with two flushes that missed the point
+      if (double_flush_cycles <= 10) begin
+        string groups;
+        groups = "";
+        for (int t = 0; t < NumThreads; t++) begin
+          groups = {groups, $sformatf(" t%0d %s%0d of %0d taken, %0d integer registers;", t,
+                                      flush_i[t].valid ? "flushes, " : "", fe_accept_i[t],
+                                      fe_valid_i[t] ? fe_count_i[t] : count_t'(0), status_i[t].int_regs)};
+        end
+        $display("[%0d] SHARE: two flushes, %0d of %0d integer registers in flight:%s", cycle,
+                 int_total, IntSpare, groups);
+      end
+      return;
+    end
     double_flush_last_reg++;
     if (double_flush_last_reg <= 10)
       $display(
@@ -841,6 +858,7 @@ module ysmt_tb_share
     errors = 0;
     lent_wakes = 0;
     double_flush_last_reg = 0;
+    double_flush_cycles = 0;
     checkpoint_full_branches = 0;
     first_done = 0;
     if (!$value$plusargs("share_max_printed=%d", max_printed)) max_printed = 20;

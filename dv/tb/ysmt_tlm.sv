@@ -133,6 +133,21 @@ module ysmt_tlm
   longint       accepted              [NumThreads];
   longint       retired               [NumThreads];
   longint       retired_insns         [NumThreads];
+
+  // Load dependence of the retired stream, from the architectural registers
+  longint       dep_position          [NumThreads];
+  longint       dep_load_writer       [NumThreads] [       2] [NumArchRegs];
+  bit           dep_load_near         [NumThreads] [       2] [NumArchRegs];
+  longint       dep_uops;
+
+  // Full flushes close behind a committed store of their thread
+  longint       last_store_retire     [NumThreads];
+  longint       store_flush_gap_min;
+  longint       cover_store_flush_next;
+  longint       cover_store_flush_before_retire;
+  longint       dep_load_fed;
+  longint       dep_loads;
+  longint       dep_loads_near;
   longint       killed                [NumThreads];
   longint       issued                [NumThreads];
   longint       replayed              [NumThreads];
@@ -450,6 +465,8 @@ module ysmt_tlm
       end
       if (cpl.mispredict && p != PortAluBr) fail($sformatf("mispredict reported on port %0d", p));
 
+      if (p == PortAluBr) cp_complete(t, cpl.seq, cpl.mispredict);
+
       // Remember a mispredict, taken in the next cycle
       if (p == PortAluBr && cpl.mispredict) begin
         mispredict_now[t].valid = 1;
@@ -672,6 +689,39 @@ module ysmt_tlm
     end
   endfunction
 
+  // Count the retired micro-ops that read a load result, and the loads read within four
+  function automatic void measure_load_dependence(int unsigned thread, entry_t entry);
+    bit fed;
+    fed = 0;
+    dep_uops++;
+    for (int k = 0; k < 2; k++) begin
+      int c;
+      longint writer;
+      if (entry.src_class[k] == RegNone) continue;
+      if (entry.src_class[k] == RegInt && entry.src_arch[k] == 0) continue;
+      c = class_index(entry.src_class[k]);
+      writer = dep_load_writer[thread][c][entry.src_arch[k]];
+      if (writer < 0) continue;
+      fed = 1;
+      if (dep_position[thread] - writer <= 4 && !dep_load_near[thread][c][entry.src_arch[k]]) begin
+        dep_load_near[thread][c][entry.src_arch[k]] = 1;
+        dep_loads_near++;
+      end
+    end
+    if (fed) dep_load_fed++;
+
+    // Record the newest writer of the destination
+    if (entry.dst_class != RegNone && !(entry.dst_class == RegInt && entry.uop.dst == 0)) begin
+      int c;
+      c = class_index(entry.dst_class);
+      dep_load_writer[thread][c][entry.uop.dst] = entry.uop.uop_class == UopLoad ?
+          dep_position[thread] : -1;
+      dep_load_near[thread][c][entry.uop.dst] = 0;
+    end
+    if (entry.uop.uop_class == UopLoad) dep_loads++;
+    dep_position[thread]++;
+  endfunction
+
   // Remove the head entry and commit its mapping
   function automatic void retire_entry(int unsigned thread, seq_t seq, bit normal);
     entry_t entry;
@@ -738,6 +788,9 @@ module ysmt_tlm
       end
     end
     if (normal) retired_insns[thread]++;
+    if (normal) measure_load_dependence(thread, entry);
+    cp_leave(thread, seq, cycle);
+    if (normal && entry.uop.uop_class == UopStore) last_store_retire[thread] = cycle;
     if (normal) retired[thread]++;
     // Retiring past the oldest unissued micro-op keeps its issue in the wait measurement
     if (has_port(thread, seq) && entries[thread][seq].first_issue + 1 > unissued_since[thread]) begin
@@ -1368,6 +1421,7 @@ module ysmt_tlm
           end
         end
         replay_take(t, seq);
+        if (uop.branch) cp_take(t, seq);
         next_seq[t] = seq + 1'b1;
         live_count[t]++;
         accepted[t]++;
@@ -1906,6 +1960,148 @@ module ysmt_tlm
     if (rob_total > max_rob_total) max_rob_total = rob_total;
   endfunction
 
+  // Checkpoints held, from the rename rule
+  //
+  // A branch takes a checkpoint in R2 when its thread holds fewer than eight and
+  // one of the 24 is free. The ports show when a checkpoint is given back (the
+  // completion of a correct branch, a flush) but not the cycle from which rename
+  // can reuse it, so a checkpoint released up to CpReuseSlack cycles before R2
+  // may still count as held. A branch whose count falls in that range holds a
+  // checkpoint maybe.
+  localparam int unsigned CpReuseSlack = 3;
+  localparam byte CpNone = 0;
+  localparam byte CpHeld = 1;
+  localparam byte CpMaybe = 2;
+
+  typedef struct {
+    seq_t   seq;
+    byte    state;
+    longint released;
+  } cp_holder_t;
+
+  // A mispredict of a branch that may hold a checkpoint, and so pauses its thread's walk-back
+  typedef struct {
+    longint cycle;
+    seq_t   seq;
+    byte    state;
+    bit     ignored;
+  } walk_pause_t;
+
+  cp_holder_t  cp_holders    [NumThreads][$];
+  byte         cp_state      [NumThreads] [SeqSpace];
+  walk_pause_t walk_pauses   [NumThreads][$];
+  longint      cp_counts     [3];
+
+  function automatic void cp_reset();
+    for (int t = 0; t < NumThreads; t++) begin
+      cp_holders[t].delete();
+      walk_pauses[t].delete();
+      for (int s = 0; s < SeqSpace; s++) cp_state[t][s] = CpNone;
+    end
+  endfunction
+
+  // Checkpoint of a branch taken in R1 of this cycle, decided in R2
+  function automatic void cp_take(int unsigned t, seq_t seq);
+    longint r2;
+    int unsigned lower_own;
+    int unsigned upper_own;
+    int unsigned lower_all;
+    int unsigned upper_all;
+    byte state;
+    r2 = cycle + 1;
+    lower_own = 0;
+    upper_own = 0;
+    lower_all = 0;
+    upper_all = 0;
+    for (int u = 0; u < NumThreads; u++) begin
+      foreach (cp_holders[u][h]) begin
+        cp_holder_t holder;
+        holder = cp_holders[u][h];
+        if (holder.released < 0 || r2 <= holder.released + CpReuseSlack) begin
+          upper_all++;
+          if (u == int'(t)) upper_own++;
+        end
+        if (holder.state == CpHeld && (holder.released < 0 || r2 <= holder.released)) begin
+          lower_all++;
+          if (u == int'(t)) lower_own++;
+        end
+      end
+    end
+    if (upper_own < MaxCheckpointsPerThread && upper_all < NumCheckpoints) state = CpHeld;
+    else if (lower_own >= MaxCheckpointsPerThread || lower_all >= NumCheckpoints) state = CpNone;
+    else state = CpMaybe;
+    cp_state[t][seq] = state;
+    cp_counts[state]++;
+    if (state != CpNone) cp_holders[t].push_back('{seq: seq, state: state, released: -1});
+  endfunction
+
+  // Give back the checkpoint of one branch
+  function automatic void cp_leave(int unsigned t, seq_t seq, longint at);
+    foreach (cp_holders[t][h]) begin
+      if (cp_holders[t][h].seq == seq && cp_holders[t][h].released < 0) cp_holders[t][h].released = at;
+    end
+  endfunction
+
+  // ALU/BR completion: a correct branch releases its checkpoint in the next cycle,
+  // a mispredict of a branch with one pauses a walk-back of its thread
+  function automatic void cp_complete(int unsigned t, seq_t seq, bit mispredict);
+    if (!entries[t][seq].live || cp_state[t][seq] == CpNone) return;
+    if (!mispredict) begin
+      cp_leave(t, seq, cycle + 1);
+      return;
+    end
+    walk_pauses[t].push_back('{cycle: cycle, seq: seq, state: cp_state[t][seq], ignored: 0});
+  endfunction
+
+  // A flush of this cycle releases the checkpoints it kills and ignores the
+  // mispredicts that a flush decided before them kills
+  function automatic void cp_flush(int unsigned t);
+    longint decided;
+    decided = flush_i[t].all ? cycle - 3 : cycle - 1;
+    foreach (cp_holders[t][h]) begin
+      seq_t seq;
+      seq = cp_holders[t][h].seq;
+      if (cp_holders[t][h].released >= 0) continue;
+      if (flush_i[t].all || seq_t'(seq - flush_i[t].boundary) < seq_t'(SeqHalf) ||
+          seq_t'(seq + 1'b1) == flush_i[t].boundary)
+        cp_holders[t][h].released = cycle;
+    end
+    foreach (walk_pauses[t][k]) begin
+      if (walk_pauses[t][k].cycle <= decided) continue;
+      if (flush_i[t].all || seq_t'(walk_pauses[t][k].seq - flush_i[t].boundary) < seq_t'(SeqHalf))
+        walk_pauses[t][k].ignored = 1;
+    end
+
+    // Forget what no count can still depend on
+    while (cp_holders[t].size() != 0 && cp_holders[t][0].released >= 0 &&
+           cp_holders[t][0].released + CpReuseSlack + 2 < cycle)
+      void'(cp_holders[t].pop_front());
+    while (walk_pauses[t].size() != 0 && walk_pauses[t][0].cycle + longint'(WalkerDepth / 2) < cycle)
+      void'(walk_pauses[t].pop_front());
+  endfunction
+
+  // A full flush within three cycles of the commit of a store, which the retire
+  // port shows two cycles after the commit
+  function automatic void store_flush_cover(int unsigned t);
+    longint gap;
+    if (!flush_i[t].all || last_store_retire[t] < 0) return;
+    gap = cycle - (last_store_retire[t] - 2);
+    if (gap < store_flush_gap_min) store_flush_gap_min = gap;
+    if (gap <= 3) cover_store_flush_next++;
+    if (gap <= 2) cover_store_flush_before_retire++;
+  endfunction
+
+  // Pause of t's walk-back in a cycle: none, certain or possible
+  function automatic byte walk_pause_at(int unsigned t, longint at);
+    byte state;
+    state = CpNone;
+    foreach (walk_pauses[t][k]) begin
+      if (walk_pauses[t][k].cycle != at || walk_pauses[t][k].ignored) continue;
+      if (walk_pauses[t][k].state == CpHeld || state == CpNone) state = walk_pauses[t][k].state;
+    end
+    return state;
+  endfunction
+
   // Status timing check
   //
   // rob_count of cycle Y is compared in Y+2, the first cycle in which the retire
@@ -1946,6 +2142,7 @@ module ysmt_tlm
   int unsigned                     kill_count            [NumThreads];
   longint                          kill_flush            [NumThreads] [KillSlots];
   int unsigned                     kill_entries          [NumThreads] [KillSlots];
+  seq_t                            kill_boundary         [NumThreads] [KillSlots];
   bit                              kill_mispredict       [NumThreads] [KillSlots];
   int unsigned                     kill_regs             [NumThreads] [KillSlots] [2];
   int unsigned                     kill_step_regs        [NumThreads] [KillSlots] [MaxWalkSteps] [2];
@@ -1963,6 +2160,13 @@ module ysmt_tlm
   int                              walker_owner          [WalkerDepth];
   logic           [NumThreads-1:0] walker_uncertain      [WalkerDepth];
   longint                          restore_flush_cycle   [WalkerDepth];
+  longint                          walk_restore_decided  [WalkerDepth];
+
+  // Rows held by all threads with every truncation applied, heads from the retire port
+  longint                          rows_cycle            [WalkerDepth];
+  int unsigned                     rows_held             [WalkerDepth];
+  longint                          cover_truncated_row_taken;
+  int unsigned                     truncated_rows_max;
 
   longint                          status_count_differences;
   longint                          status_rob_checks;
@@ -1974,8 +2178,15 @@ module ysmt_tlm
   longint                          status_walk_restores;
   longint                          status_walk_delay_max;
   longint                          status_walk_delay_sum;
+  longint                          status_moved_exact;
+  longint                          status_moved_delay_max;
+  longint                          status_paused_walks;
+  longint                          cover_dropped_restore_pause;
+  longint                          cover_restore_pause;
+  longint                          cover_pick_cancelled;
 
   function automatic void status_timing_reset();
+    cp_reset();
     for (int i = 0; i < StatusRing; i++) begin
       status_primed[i] = 0;
       status_ring_cycle[i] = -1;
@@ -2005,6 +2216,49 @@ module ysmt_tlm
       walker_owner[w] = -1;
       walker_uncertain[w] = '0;
       restore_flush_cycle[w] = -1;
+      walk_restore_decided[w] = -1;
+      rows_cycle[w] = -1;
+    end
+  endfunction
+
+  // Rows of one thread from its oldest micro-op in flight to its next sequence number
+  function automatic int unsigned rows_between(seq_t head, seq_t tail);
+    logic [SeqW-3:0] first;
+    logic [SeqW-3:0] past;
+    first = head[SeqW-1:2];
+    past = tail[SeqW-1:2] + (tail[1:0] != 2'd0 ? 1'b1 : 1'b0);
+    return int'(past - first);
+  endfunction
+
+  function automatic void rows_record();
+    int unsigned total;
+    int unsigned w;
+    total = 0;
+    for (int t = 0; t < NumThreads; t++) total += rows_between(head_seq[t], status_tail[t]);
+    w = int'(cycle % WalkerDepth);
+    rows_cycle[w] = cycle;
+    rows_held[w] = total;
+  endfunction
+
+  // Rows behind a truncated tail are released at the end of the cycle after the
+  // last step. Count the truncations whose rows the buffer needed at once: in the
+  // cycle after the release every row is held again.
+  function automatic void truncation_cover(int unsigned t, longint left_at, int unsigned resolved);
+    seq_t old_tail;
+    seq_t new_tail;
+    int unsigned released;
+    old_tail = seq_t'(kill_boundary[t][0] + seq_t'(kill_entries[t][0]));
+    new_tail = kill_boundary[t][resolved-1];
+    released = rows_between(new_tail, old_tail) - (new_tail[1:0] != 2'd0 ? 1 : 0);
+    if (released == 0 || released > RobRows) return;
+    if (released > truncated_rows_max) truncated_rows_max = released;
+    for (longint at = left_at + 1; at <= left_at + 2 && at < cycle; at++) begin
+      int unsigned w;
+      w = int'(at % WalkerDepth);
+      if (rows_cycle[w] == at && rows_held[w] >= RobRows) begin
+        cover_truncated_row_taken++;
+        return;
+      end
     end
   endfunction
 
@@ -2069,6 +2323,118 @@ module ysmt_tlm
     return 0;
   endfunction
 
+  function automatic bit walker_owner_other(longint at, int unsigned t);
+    int unsigned w;
+    w = int'(at % WalkerDepth);
+    return walker_cycle[w] == at && walker_owner[w] >= 0 && walker_owner[w] != int'(t);
+  endfunction
+
+  // A restore decided in this cycle ended the walk-back of another thread
+  function automatic bit walker_pick_cancel(longint at);
+    return walk_restore_decided[int'(at % WalkerDepth)] == at;
+  endfunction
+
+  // Cycles of t's walk-back window in which the walker certainly, or possibly,
+  // did not step t: it served another thread, paused t for a restore of t, or
+  // lost a pick to a restore
+  function automatic void walk_window(int unsigned t, longint first, longint last,
+                                      output longint sure, output longint maybe);
+    sure = 0;
+    maybe = 0;
+    for (longint at = first; at <= last; at++) begin
+      byte pause;
+      pause = walk_pause_at(t, at);
+      if (walker_owner_other(at, t) || pause == CpHeld) sure++;
+      else if (walker_served_other(at, t) || walker_pick_cancel(at) || pause == CpMaybe) maybe++;
+      else begin
+        for (int u = 0; u < NumThreads; u++) begin
+          if (u != t && kill_count[u] > 1 && kill_flush[u][0] < at) begin
+            maybe++;
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // A walk-back whose delay comes from several causes or was moved by a later flush
+  //
+  // D is derived from the departure and must lie between the cycles in which the
+  // walker certainly did not step t and those in which it possibly did not. When
+  // no cycle is uncertain, D is checked exactly and t's steps are known.
+  function automatic bit walk_delay_counted(int unsigned t, longint first_flush, longint left_at,
+                                            int unsigned resolved, int unsigned entries,
+                                            output longint step_cycles[MaxWalkSteps]);
+    longint delay;
+    longint sure;
+    longint maybe;
+    int unsigned steps;
+    int unsigned step;
+    longint last_flush_at;
+    steps = status_steps(entries);
+    delay = left_at - (first_flush + 1) - longint'(steps);
+    last_flush_at = kill_flush[t][resolved-1];
+    if (delay < 0 || left_at < last_flush_at + 1) begin
+      status_count_differs($sformatf(
+          "cycle %0d: t%0d %0d killed entries of the flushes from %0d to %0d left rob_count before the walk-back, earliest %0d",
+          left_at, t, entries, first_flush, last_flush_at,
+          first_flush + 1 + steps > last_flush_at + 1 ? first_flush + 1 + steps : last_flush_at + 1));
+      return 0;
+    end
+    walk_window(t, first_flush + 1, left_at - 1, sure, maybe);
+    if (delay < sure || delay > sure + maybe) begin
+      status_count_differs($sformatf(
+          "cycle %0d: t%0d walk-back of %0d entries from the flushes in %0d to %0d has walker delay %0d, but the walker served other threads or paused t in %0d cycles for certain and %0d more maybe",
+          left_at, t, entries, first_flush, last_flush_at, delay, sure, maybe));
+      return 0;
+    end
+
+    // Count the causes of the delay and mark the steps of t
+    for (longint at = first_flush + 1; at < left_at; at++) begin
+      byte pause;
+      pause = walk_pause_at(t, at);
+      if (pause == CpHeld) begin
+        bit dropped;
+        dropped = 0;
+        for (int k = 0; k < int'(resolved); k++) begin
+          if (!kill_mispredict[t][k] && kill_flush[t][k] == at + 3) dropped = 1;
+        end
+        if (dropped) cover_dropped_restore_pause++;
+      end
+      if (!walker_owner_other(at, t) && pause == CpNone && !walker_served_other(at, t) &&
+          walker_pick_cancel(at))
+        cover_pick_cancelled++;
+    end
+    step = 0;
+    for (longint at = first_flush + 1; at < left_at; at++) begin
+      if (maybe != 0) begin
+        walker_mark(at, t, 0);
+        continue;
+      end
+      if (walker_owner_other(at, t) || walk_pause_at(t, at) == CpHeld) continue;
+      walker_mark(at, t, 1);
+      if (step < MaxWalkSteps) step_cycles[step] = at;
+      step++;
+    end
+    if (maybe == 0 && step != steps) begin
+      status_count_differs($sformatf(
+          "cycle %0d: t%0d walk-back of %0d entries has %0d step cycles, expected %0d", left_at, t,
+          entries, step, steps));
+      return 0;
+    end
+    status_walk_delay_sum += delay;
+    if (delay > status_walk_delay_max) status_walk_delay_max = delay;
+    if (resolved > 1) begin
+      status_merged_walks++;
+      if (maybe == 0) status_moved_exact++;
+      if (delay > status_moved_delay_max) status_moved_delay_max = delay;
+    end else begin
+      status_walks++;
+      status_paused_walks++;
+    end
+    return maybe == 0;
+  endfunction
+
   // Register counts predicted for a past cycle once the killed entries have left
   function automatic void status_recheck_regs(int unsigned t, longint first, longint last,
                                               longint released_at[MaxWalkSteps],
@@ -2112,6 +2478,7 @@ module ysmt_tlm
     for (int k = int'(resolved); k < int'(kill_count[t]); k++) begin
       kill_flush[t][k-resolved] = kill_flush[t][k];
       kill_entries[t][k-resolved] = kill_entries[t][k];
+      kill_boundary[t][k-resolved] = kill_boundary[t][k];
       kill_mispredict[t][k-resolved] = kill_mispredict[t][k];
       kill_regs[t][k-resolved] = kill_regs[t][k];
       kill_step_regs[t][k-resolved] = kill_step_regs[t][k];
@@ -2124,7 +2491,6 @@ module ysmt_tlm
   function automatic void status_killed_left(int unsigned t, longint left_at, int unsigned resolved);
     longint      first_flush;
     int unsigned entries;
-    longint      earliest;
     longint      released_at  [MaxWalkSteps];
     int unsigned released_regs[MaxWalkSteps][2];
     int unsigned releases;
@@ -2140,6 +2506,17 @@ module ysmt_tlm
       released_regs[0][0] = kill_regs[t][0][0];
       released_regs[0][1] = kill_regs[t][0][1];
       releases = 1;
+    end else if (resolved == 1 && walk_paused(t, first_flush + 1, left_at - 1)) begin
+      // Walk-back paused by a mispredict of t, D counted over the window
+      longint step_cycles[MaxWalkSteps];
+      if (walk_delay_counted(t, first_flush, left_at, resolved, entries, step_cycles)) begin
+        for (int unsigned step = 0; step < status_steps(entries); step++) begin
+          released_at[step] = step_cycles[step] + 2;
+          released_regs[step][0] = kill_step_regs[t][0][step][0];
+          released_regs[step][1] = kill_step_regs[t][0][step][1];
+        end
+        releases = status_steps(entries);
+      end
     end else if (resolved == 1) begin
       // Walk-back, D derived from the departure
       longint      start;
@@ -2157,6 +2534,7 @@ module ysmt_tlm
         status_walk_delay_sum += delay;
         if (delay > status_walk_delay_max) status_walk_delay_max = delay;
         for (longint at = first_flush + 1; at < start; at++) begin
+          if (!walker_served_other(at, t) && walker_pick_cancel(at)) cover_pick_cancelled++;
           if (!walker_maybe_other(at, t)) begin
             status_count_differs($sformatf(
                 "cycle %0d: t%0d waits for the walker after its flush in %0d, but no other thread is walked back in that cycle (walk-back from %0d to %0d)",
@@ -2175,6 +2553,8 @@ module ysmt_tlm
     end else if (kill_mispredict[t][resolved-1] && left_at == kill_flush[t][resolved-1] + 1) begin
       // Restore by a later mispredict, which ends the walk-back
       status_walk_restores++;
+      walk_restore_decided[int'((left_at - 2) % WalkerDepth)] = left_at - 2;
+      if (walk_pause_at(t, left_at - 2) == CpHeld) cover_restore_pause++;
       for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
       released_at[0] = left_at + 1;
       released_regs[0][0] = 0;
@@ -2185,22 +2565,26 @@ module ysmt_tlm
       end
       status_recheck_regs(t, left_at + 1, cycle - 1, released_at, released_regs, 1);
     end else begin
-      // A walk-back moved by a later flush, only the bounds are known
-      status_merged_walks++;
-      earliest = first_flush + 1 + status_steps(entries);
-      if (earliest < kill_flush[t][resolved-1] + 1) earliest = kill_flush[t][resolved-1] + 1;
-      if (left_at < earliest) begin
-        status_count_differs($sformatf(
-            "cycle %0d: t%0d %0d killed entries of the flushes from %0d left rob_count before the walk-back, earliest %0d",
-            left_at, t, entries, first_flush, earliest));
-      end
-      for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
+      // A walk-back moved by a later flush walks the entries of every flush, D counted over the window
+      longint step_cycles[MaxWalkSteps];
+      void'(walk_delay_counted(t, first_flush, left_at, resolved, entries, step_cycles));
     end
+
+    if (!(resolved == 1 && kill_mispredict[t][0] && left_at == first_flush + 1) &&
+        !(kill_mispredict[t][resolved-1] && left_at == kill_flush[t][resolved-1] + 1))
+      truncation_cover(t, left_at, resolved);
 
     // Recheck the register counts from F+1 and release the destinations
     if (releases != 0)
       status_recheck_regs(t, first_flush + 1, cycle - 1, released_at, released_regs, releases);
     status_drop_kills(t, resolved);
+  endfunction
+
+  function automatic bit walk_paused(int unsigned t, longint first, longint last);
+    for (longint at = first; at <= last; at++) begin
+      if (walk_pause_at(t, at) != CpNone) return 1;
+    end
+    return 0;
   endfunction
 
   // Compare rob_count of two cycles ago
@@ -2358,6 +2742,7 @@ module ysmt_tlm
     kill_count[t]++;
     kill_flush[t][k] = cycle;
     kill_entries[t][k] = entries;
+    kill_boundary[t][k] = flush_i[t].boundary;
     kill_mispredict[t][k] = !flush_i[t].all;
     for (int c = 0; c < 2; c++) kill_regs[t][k][c] = 0;
     for (int step = 0; step < MaxWalkSteps; step++) begin
@@ -2446,6 +2831,8 @@ module ysmt_tlm
     for (int t = 0; t < NumThreads; t++) begin
       if (flush_i[t].valid) begin
         if (!flush_i[t].all) restore_flush_cycle[int'(cycle % WalkerDepth)] = cycle;
+        cp_flush(t);
+        store_flush_cover(t);
         status_take_flush(t);
       end else if (status_r2_count[t] != 0) begin
         status_held[t] += status_r2_count[t];
@@ -2467,6 +2854,7 @@ module ysmt_tlm
       status_next_seq[t] += seq_t'(fe_accept_i[t]);
       status_r2_end[t] = status_next_seq[t];
     end
+    rows_record();
   endfunction
 
   function automatic void status_timing_report();
@@ -2476,6 +2864,14 @@ module ysmt_tlm
         status_restores, status_walks,
         status_merged_walks, status_walk_restores, status_walks == 0 ? 0 : status_walk_delay_sum / status_walks,
         status_walk_delay_max);
+    $display(
+        "TLM walker: %0d moved walk-backs with D checked exactly (largest D %0d), %0d walk-backs paused by a mispredict of their thread, checkpoints taken %0d, not taken %0d, undecided %0d",
+        status_moved_exact, status_moved_delay_max, status_paused_walks, cp_counts[CpHeld],
+        cp_counts[CpNone], cp_counts[CpMaybe]);
+    $display(
+        "TLM walker cover: walk_moved %0d, walk_restore_pause %0d, walk_dropped_restore_pause %0d, walker_pick_cancelled %0d, truncated_row_taken %0d (most rows behind one truncation %0d)",
+        status_moved_exact, cover_restore_pause, cover_dropped_restore_pause, cover_pick_cancelled,
+        cover_truncated_row_taken, truncated_rows_max);
   endfunction
 
   // Count cycles in which two threads flush while a third takes a group near the register limit
@@ -2552,6 +2948,32 @@ module ysmt_tlm
     status_walk_restores = 0;
     status_walk_delay_max = 0;
     status_walk_delay_sum = 0;
+    status_moved_exact = 0;
+    status_moved_delay_max = 0;
+    status_paused_walks = 0;
+    cover_dropped_restore_pause = 0;
+    cover_restore_pause = 0;
+    cover_pick_cancelled = 0;
+    cover_truncated_row_taken = 0;
+    truncated_rows_max = 0;
+    for (int c = 0; c < 3; c++) cp_counts[c] = 0;
+    store_flush_gap_min = 1 << 30;
+    cover_store_flush_next = 0;
+    cover_store_flush_before_retire = 0;
+    for (int t = 0; t < NumThreads; t++) last_store_retire[t] = -1;
+    dep_uops = 0;
+    dep_load_fed = 0;
+    dep_loads = 0;
+    dep_loads_near = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      dep_position[t] = 0;
+      for (int c = 0; c < 2; c++) begin
+        for (int r = 0; r < NumArchRegs; r++) begin
+          dep_load_writer[t][c][r] = -1;
+          dep_load_near[t][c][r] = 0;
+        end
+      end
+    end
     replay_settings();
     reset_model();
     status_timing_reset();
@@ -2594,6 +3016,60 @@ module ysmt_tlm
     end
   end
 
+  // Fail the cover points named by +tlm_cover that were never reached
+  function automatic void require_cover(string list, string name, longint count);
+    if (list.len() == 0) return;
+    for (int position = 0; position + name.len() <= list.len(); position++) begin
+      if (list.substr(position, position + name.len() - 1) != name) continue;
+      if (position != 0 && list[position-1] != ",") continue;
+      if (position + name.len() != list.len() && list[position+name.len()] != ",") continue;
+      $display("TLM cover %s: %0d", name, count);
+      if (count == 0) fail($sformatf("cover point %s never reached", name));
+      return;
+    end
+  endfunction
+
+  function automatic void require_covers();
+    string list;
+    string name;
+    if (!$value$plusargs("tlm_cover=%s", list)) return;
+
+    // Reject a name that is not a cover point of the model
+    name = "";
+    for (int position = 0; position <= list.len(); position++) begin
+      if (position == list.len() || list[position] == ",") begin
+        if (!(name inside {"walk_moved", "walk_restore_pause", "walk_dropped_restore_pause",
+                           "walker_pick_cancelled", "store_flush_next",
+                           "store_flush_before_retire", "truncated_row_taken"}))
+          fail($sformatf("unknown cover point %s", name));
+        name = "";
+      end else begin
+        name = {name, list.substr(position, position)};
+      end
+    end
+    require_cover(list, "walk_moved", status_moved_exact);
+    require_cover(list, "walk_restore_pause", cover_restore_pause);
+    require_cover(list, "walk_dropped_restore_pause", cover_dropped_restore_pause);
+    require_cover(list, "walker_pick_cancelled", cover_pick_cancelled);
+    require_cover(list, "store_flush_next", cover_store_flush_next);
+    require_cover(list, "truncated_row_taken", cover_truncated_row_taken);
+    require_cover(list, "store_flush_before_retire", cover_store_flush_before_retire);
+  endfunction
+
+  // Print the load dependence of the retired stream and check its floor
+  function automatic void load_dependence_report();
+    int near_min_pct;
+    real fed_pct;
+    real near_pct;
+    fed_pct = dep_uops == 0 ? 0.0 : 100.0 * real'(dep_load_fed) / real'(dep_uops);
+    near_pct = dep_loads == 0 ? 0.0 : 100.0 * real'(dep_loads_near) / real'(dep_loads);
+    $display("TLM load dependence: %0d of %0d retired micro-ops read a load result (%0.1f%%), %0d of %0d loads are read within the next four micro-ops (%0.1f%%)",
+             dep_load_fed, dep_uops, fed_pct, dep_loads_near, dep_loads, near_pct);
+    if ($value$plusargs("load_near_min_pct=%d", near_min_pct) && near_pct < real'(near_min_pct))
+      fail($sformatf("%0.1f%% of the loads are read within four micro-ops, the mix needs %0d%%",
+                     near_pct, near_min_pct));
+  endfunction
+
   // Summary for the end-of-test line
   function automatic void report();
     for (int t = 0; t < NumThreads; t++) begin
@@ -2634,7 +3110,12 @@ module ysmt_tlm
     $display("TLM full flushes: %0d at the oldest micro-op, %0d behind commits not yet retired",
              boundary_head_flushes, boundary_next_flushes);
     replay_report();
+    load_dependence_report();
     status_timing_report();
+    $display("TLM store cover: %0d full flushes three cycles after a store commit of their thread, %0d before its retire slot, shortest gap %0d cycles",
+             cover_store_flush_next, cover_store_flush_before_retire,
+             store_flush_gap_min == (1 << 30) ? -1 : store_flush_gap_min);
+    require_covers();
     $display("TLM errors: %0d", errors);
   endfunction
 
