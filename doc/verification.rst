@@ -951,12 +951,19 @@ know fails the test too.
 * ``store_flush_before_retire``, a full flush within two cycles of the commit
   of a store, before the store appears on the retire port.
 
+A head event or kill is chosen at the earliest in the cycle after the commit
+choice of the entries older than it, and its flush follows three cycles after
+the choice. A full flush of a thread therefore comes three cycles after the
+commit of its youngest committed store at the earliest, which is the cycle
+after that store's retire slot, and ``store_flush_before_retire`` cannot be
+reached while the engine keeps the recovery timing of the interface chapter.
+``store_flush_close`` reaches ``store_flush_next`` and would report the other.
+
 These events are to be collected once coverage runs. Most of them can be
 counted from the ports by the reference model.
 
 * A mispredict taken while the same thread has a group in R1 and in R2.
 * A mispredict on a branch without a checkpoint, with the walker idle and busy.
-* A full flush in the cycle after a store commits.
 * A completion and a flush of the same micro-op in one cycle.
 * A load status for a killed load.
 * Commit and mispredict of one thread in one cycle.
@@ -976,9 +983,13 @@ wait of a thread, because the allocation rule counts groups in R1 and R2 and
 units freed in the previous cycle that ``status_o`` does not show yet. Its ROB
 occupancy is a lower bound, the rows that ``rob_count`` entries need. It checks
 the miss throttle only in one direction, so a throttle that stays on too long
-or ignores its 16-cycle hold is not caught. The two double-flush share tests do
-not reach their cover point yet, and the walker's round-robin order in static
-mode is not measured apart. No test measures how long a thread's micro-ops wait
+or ignores its 16-cycle hold is not caught. The two double-flush share tests
+``share_double_flush_last_reg`` and ``share_double_flush_last_reg_s24`` do not
+reach their cover point, because of their stimulus timing: in each of their
+three cycles with two flushes a third thread takes a group, but the integer
+registers in flight are 6 to 70 below the pool. The share block prints these
+cycles. The refetch tests reach the point on the same engine. The walker's
+round-robin order in static mode is not measured apart. No test measures how long a thread's micro-ops wait
 at a select shared with busy threads in static mode. A flush in
 the exact cycle in which a load, multiply or FP micro-op is selected cannot be
 seen at the ports, because a micro-op killed in S+1 is never presented. The

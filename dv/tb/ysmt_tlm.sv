@@ -2580,6 +2580,15 @@ module ysmt_tlm
     status_drop_kills(t, resolved);
   endfunction
 
+  function automatic longint walk_pause_count(int unsigned t, longint first, longint last);
+    longint count;
+    count = 0;
+    for (longint at = first; at <= last; at++) begin
+      if (walk_pause_at(t, at) != CpNone) count++;
+    end
+    return count;
+  endfunction
+
   function automatic bit walk_paused(int unsigned t, longint first, longint last);
     for (longint at = first; at <= last; at++) begin
       if (walk_pause_at(t, at) != CpNone) return 1;
@@ -2649,11 +2658,13 @@ module ysmt_tlm
       if (others) kill_other_walks[t]++;
       entries = 0;
       for (int k = 0; k < int'(resolved[t]); k++) entries += kill_entries[t][k];
-      latest = kill_flush[t][0] + 1 + status_steps(entries) + kill_other_walks[t];
+      latest = kill_flush[t][0] + 1 + status_steps(entries) + kill_other_walks[t] +
+          walk_pause_count(t, kill_flush[t][0] + 1, checked);
       if (checked >= latest) begin
         status_count_differs($sformatf(
-            "cycle %0d: t%0d %0d killed entries of the flush in %0d still in rob_count, latest %0d (walker delay bound %0d)",
-            checked, t, entries, kill_flush[t][0], latest, kill_other_walks[t]));
+            "cycle %0d: t%0d %0d killed entries of the flush in %0d still in rob_count, latest %0d (walker delay bound %0d and %0d pauses)",
+            checked, t, entries, kill_flush[t][0], latest, kill_other_walks[t],
+            walk_pause_count(t, kill_flush[t][0] + 1, checked)));
         status_rob_bias[t] += longint'(entries);
         status_drop_kills(t, resolved[t]);
       end

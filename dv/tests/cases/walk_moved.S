@@ -15,10 +15,15 @@
   .endr
 .endm
 
-// Chain of additions from the divide result into t1
-.macro chain length
-  mv t1, t0
-  .rept \length
+// Chain from the divide result into t1: multiplies by one, then additions. Few
+// micro-ops wait in the issue queues, so the wrong path behind B is renamed
+// while the divide runs.
+.macro chain muls, adds
+  mul t1, t0, s4
+  .rept \muls - 1
+  mul t1, t1, s4
+  .endr
+  .rept \adds
   addi t1, t1, 1
   .endr
 .endm
@@ -42,35 +47,33 @@
 .endm
 
 // A holds no checkpoint, so its mispredict moves the walk-back of B
-.macro moved length
+.macro moved muls, adds
   div t0, s1, s2
   holders 8
-  chain \length
+  chain \muls, \adds
   pair
 .endm
 
 // A holds the eighth checkpoint, so its mispredict restores it and ends the walk-back
-.macro restored length
+.macro restored muls, adds
   div t0, s1, s2
   holders 7
-  chain \length
+  chain \muls, \adds
   pair
 .endm
 
 // A misaligned load older than A reaches the head while B is walked back. Its
-// exception moves the walk-back, and in one of the lengths it is chosen in the
-// cycle in which A resolves, which drops A's restore.
-.macro trapped length
+// exception moves the walk-back, and in one of the chain lengths it is chosen in
+// the cycle in which A resolves, which drops A's restore.
+.macro trapped muls, adds
   div t0, s1, s2
-  mv t2, t0
-  .rept 6
-  addi t2, t2, 1
-  .endr
-  and t2, t2, x0
+  mul t2, t0, x0
+  mul t2, t2, x0
+  mul t2, t2, x0
   add t2, t2, s0
   ld a3, 1(t2)
   holders 7
-  chain \length
+  chain \muls, \adds
   pair
 .endm
 
@@ -82,15 +85,20 @@
   li s1, 1000003
   li s2, 7
   li s3, 0
+  li s4, 1
 
-  moved 14
-  moved 18
-  moved 22
-  restored 14
-  restored 18
-  restored 22
-  .irp length, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26
-  trapped \length
+  .irp muls, 3, 5, 7
+  moved \muls, 0
+  .endr
+  .irp muls, 3, 4, 5, 6, 7, 8
+  .irp adds, 0, 1, 2, 3
+  restored \muls, \adds
+  .endr
+  .endr
+  .irp muls, 2, 3, 4, 5
+  .irp adds, 0, 1, 2, 3
+  trapped \muls, \adds
+  .endr
   .endr
 
   // Keep the sum
