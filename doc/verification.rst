@@ -561,6 +561,26 @@ retired loads are read within the next four micro-ops. Its companion
 ``replay_rate_dense_unthrottled`` runs the same programs with the throttle
 off, and both print every thread's retired micro-ops per cycle.
 
+.. table:: Replay figures of the last run (``make test``)
+
+   ==================================  ===============  ===============  ==================================
+   Test                                Replayed issues  Load-dependent   Retired micro-ops per cycle,
+                                                        micro-ops        threads 0 to 3
+   ==================================  ===============  ===============  ==================================
+   ``replay_rate_four_threads``        0.15% (14 of     16.4%, and 9.9%  not measured
+                                       9,290)           of the loads
+                                                        read within four
+   ``replay_rate_dense``               2.36% (316 of    27.2%, and 66.7% 0.516, 0.520, 0.487, 0.554
+                                       13,376)          of the loads
+                                                        read within four
+   ``replay_rate_dense_unthrottled``   2.36% (316 of    as above         0.516, 0.520, 0.487, 0.554
+                                       13,376)
+   ==================================  ===============  ===============  ==================================
+
+No thread of the dense mix reached the reset threshold, so the throttle never
+engaged (the reference model saw no throttled cycle) and the two dense runs
+are identical: the throttle costs nothing on this mix.
+
 Shares, static mode and the miss throttle
 -----------------------------------------
 
@@ -940,8 +960,11 @@ know fails the test too.
 * ``walk_dropped_restore_pause``, a walk-back paused in the cycle of a
   mispredict with a checkpoint that a head event of the same cycle dropped,
   counted in an exact D.
-* ``walker_pick_cancelled``, a cycle of a thread's walker delay explained only
-  by a restore, decided in that cycle, that ended another thread's walk-back.
+* ``walker_pick_cancelled``, a walker pick that a restore cancels: either a
+  cycle of a thread's walker delay explained only by a restore, decided in
+  that cycle, that ended another thread's walk-back, or a walk-back ended by a
+  restore decided in F+1 of its flush, when the idle walker picks the thread,
+  with no other thread's walk-back outstanding.
 * ``truncated_row_taken``, a walk-back whose truncation released at least one
   row, after which the threads hold all 64 rows within two cycles of the
   release. The rows are counted from sequence numbers, with the heads from the

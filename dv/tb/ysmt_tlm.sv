@@ -2555,6 +2555,16 @@ module ysmt_tlm
       status_walk_restores++;
       walk_restore_decided[int'((left_at - 2) % WalkerDepth)] = left_at - 2;
       if (walk_pause_at(t, left_at - 2) == CpHeld) cover_restore_pause++;
+
+      // An idle walker picks t in F+1 of its walk-back flush, which the restore cancels
+      if (left_at - 2 == first_flush + 1 && !walker_served_other(left_at - 2, t)) begin
+        bit others;
+        others = 0;
+        for (int u = 0; u < NumThreads; u++) begin
+          if (u != t && kill_count[u] != 0 && kill_flush[u][0] < left_at - 2) others = 1;
+        end
+        if (!others) cover_pick_cancelled++;
+      end
       for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
       released_at[0] = left_at + 1;
       released_regs[0][0] = 0;
