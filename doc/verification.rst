@@ -982,6 +982,20 @@ after that store's retire slot, and ``store_flush_before_retire`` cannot be
 reached while the engine keeps the recovery timing of the interface chapter.
 ``store_flush_close`` reaches ``store_flush_next`` and would report the other.
 
+.. table:: Walker cover points in the last run (``make test``)
+
+   ========================  ==========================================================
+   Test                      Cover points reached
+   ========================  ==========================================================
+   ``walk_moved_restore``    ``walk_moved`` 12 (largest D 1), ``walk_restore_pause``
+                             30, ``walk_dropped_restore_pause`` 2,
+                             ``walker_pick_cancelled`` 2, no status count difference
+   ``walk_moved_three``      ``walk_moved`` 1, walker delay up to 7 cycles, but
+                             ``walker_pick_cancelled`` 0, so the test fails and is a
+                             known issue
+   ``store_flush_close``     ``store_flush_next`` 40, ``store_flush_before_retire`` 0
+   ========================  ==========================================================
+
 These events are to be collected once coverage runs. Most of them can be
 counted from the ports by the reference model.
 
