@@ -993,8 +993,15 @@ reached while the engine keeps the recovery timing of the interface chapter.
    ``walk_moved_three``      ``walk_moved`` 1, walker delay up to 7 cycles, but
                              ``walker_pick_cancelled`` 0, so the test fails and is a
                              known issue
+   ``walk_truncated_row``    ``truncated_row_taken`` 4 (up to 19 rows behind one
+                             truncation), ``walk_moved`` 4, ``walk_restore_pause`` 9,
+                             ``walk_dropped_restore_pause`` 1
    ``store_flush_close``     ``store_flush_next`` 40, ``store_flush_before_retire`` 0
    ========================  ==========================================================
+
+In every moved walk-back of these runs D was zero, or one where a head event
+dropped a restore of the same thread in the walk-back, which is the pause the
+interface chapter gives.
 
 These events are to be collected once coverage runs. Most of them can be
 counted from the ports by the reference model.
