@@ -561,7 +561,7 @@ retired loads are read within the next four micro-ops. Its companion
 ``replay_rate_dense_unthrottled`` runs the same programs with the throttle
 off, and both print every thread's retired micro-ops per cycle.
 
-.. table:: Replay figures of the last run (``make test``)
+.. table:: Replay figures of these tests in ``make test``, run alone
 
    ==================================  ===============  ===============  ==================================
    Test                                Replayed issues  Load-dependent   Retired micro-ops per cycle,
@@ -982,7 +982,7 @@ after that store's retire slot, and ``store_flush_before_retire`` cannot be
 reached while the engine keeps the recovery timing of the interface chapter.
 ``store_flush_close`` reaches ``store_flush_next`` and would report the other.
 
-.. table:: Walker cover points in the last run (``make test``)
+.. table:: Walker cover points of these tests in ``make test``, run alone
 
    ========================  ==========================================================
    Test                      Cover points reached
