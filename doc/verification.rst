@@ -1033,7 +1033,11 @@ reach their cover point, because of their stimulus timing: in each of their
 three cycles with two flushes a third thread takes a group, but the integer
 registers in flight are 6 to 70 below the pool. The share block prints these
 cycles. The refetch tests reach the point on the same engine. The walker's
-round-robin order in static mode is not measured apart. No test measures how long a thread's micro-ops wait
+round-robin order in static mode is not measured apart. A walker pick that a
+restore cancels is reached only with the walker idle (``walk_moved_restore``),
+never while a third thread waits, so no walker delay has yet counted such a
+cycle, and ``walk_moved_three`` fails its cover point. The register counts of a
+moved walk-back are checked against a range only. No test measures how long a thread's micro-ops wait
 at a select shared with busy threads in static mode. A flush in
 the exact cycle in which a load, multiply or FP micro-op is selected cannot be
 seen at the ports, because a micro-op killed in S+1 is never presented. The
