@@ -145,7 +145,8 @@ its redirect log has room, and the first micro-op of its group fits its own
 allowances, which include its shares (see "Shares, modes and throttles").
 Among eligible threads the one with the fewest micro-ops in flight wins, and
 ties go to a rotating pointer. In static mode the rotating pointer alone
-decides.
+decides. An eligible thread that the age guard marks as aged goes ahead of
+both rules (see "Age guard").
 
 When an allowance cuts a thread's group short, the thread waits until its
 allowances cover the rest of the group (at most four micro-ops), and for no
@@ -637,6 +638,8 @@ Register                       Offset  Type  Fields
 ``MODE``                       0x008   RW    [0] static mode
 ``REPLAY_THRESHOLD``           0x00C   RW    [15:0] replay throttle threshold
 ``REPLAY_DECAY``               0x010   RW    [15:0] replay throttle decay
+``VERSION``                    0x014   RO    [7:0] minor, [15:8] major release
+``RENAME_AGE``                 0x018   RW    [7:0] age limit of the rename choice
 ``THREAD_CTRL(T)``             0x100   WO    [0] park, [1] wake, [2] kill, [3] start
                                + 32T
 ``THREAD_STATE(T)``            0x104   RO    [1:0] state, [2] miss throttled,
@@ -655,6 +658,10 @@ Register                       Offset  Type  Fields
 
 A control write takes effect in the cycle after the APB access phase. Writing
 several control bits at once applies them in the order kill, start, park, wake.
+
+``ID`` and ``VERSION`` identify the engine. This release is 1.0, so ``VERSION``
+reads 0x00000100. ``RENAME_AGE`` resets to 16 and reads its value with zeros
+in bits 31:8. A write to it ignores bits 31:8. The age guard describes its use.
 
 Shares, modes and throttles
 ---------------------------
@@ -744,9 +751,66 @@ dynamic mode a cycle is not counted when the chosen thread has no more
 micro-ops in flight, because that thread wins the choice, whether it is renamed
 or loses its group to its own recovery or to a wrong guess after a whole group.
 The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
-in the cycle of the choice. A thread with more micro-ops in flight than the
-others therefore waits until its own micro-ops drain, but a thread with more
-micro-ops in flight than it never takes its rename slot.
+in the cycle of the choice. A thread with more micro-ops in flight than it
+never takes its rename slot. The age guard below limits the cycles that are
+not counted, so a thread below its minimums also has a bound in dynamic mode.
+
+Age guard
+~~~~~~~~~
+
+The choice by micro-ops in flight alone would let threads that keep few
+micro-ops in flight, for example by mispredicting often, hold a thread with
+more micro-ops in flight out of rename until that thread's own micro-ops have
+drained. The age guard bounds this wait for every thread under its ROB
+minimum. Its limit A is the value of ``RENAME_AGE``, and A of zero turns the
+guard off.
+
+The guard counts choices. A choice is made in every cycle in which at least
+one thread is eligible, and it names the thread for R1 in the next cycle. These
+terms apply to one choice:
+
+* A thread is under its ROB minimum when its micro-ops in flight, taken as in
+  the minimum guarantee, are fewer than the ROB minimum in force for the R1 of
+  that choice. This is the minimum of ``SHARE(T,0)``, or a quarter of the
+  reorder buffer in static mode (64 in the full build).
+* A thread is passed over when it is eligible, it is under its ROB minimum and
+  another thread is chosen.
+* The age of a thread is the number of consecutive choices just before this
+  one at which it was passed over. A choice at which the thread is chosen, is
+  not eligible or is not under its ROB minimum sets its age back to zero, and
+  so does a cycle with no choice. After reset every age is zero.
+* A thread is aged when A is not zero and its age is A or more.
+
+When at least one eligible thread is aged, the choice is made among the aged
+eligible threads only, and the first of them at or after the rotating pointer
+wins, in both modes. Micro-ops in flight are not compared among aged threads.
+Otherwise the choice is made among all eligible threads by the rules above.
+The rotating pointer moves past the chosen thread in both cases.
+
+A thread that stays eligible and under its ROB minimum is therefore passed over
+in at most A + 3 consecutive choices, and it is chosen at the next one. It is
+aged after at most A of them, and while it stays aged each winner lies between
+the pointer and the thread, so the pointer reaches it after at most three
+more. Every micro-op takes a ROB entry, so a thread whose next micro-op fits
+under its minimums is under its ROB minimum, and the bound covers it. Its group
+is taken in R1 of the cycle after the choice, unless a rename rule of its own
+stops it there (a flush, a block, a group that is no longer presented, or a
+wrong guess after a whole group). The age restarts from zero in that case too,
+because the thread was chosen.
+
+These events end an age because they make the thread ineligible for at least
+one choice: a flush of the thread, a recovery in progress, a park, a kill, a
+serializing micro-op in flight, a full redirect log, and the wait of up to three
+cycles after an allowance cut the thread's group short. A wake or a start
+begins with an age of zero. In static mode the rotating pointer already
+chooses an eligible thread after at most three passes, so with A of three or
+more the guard never changes a choice there.
+
+A write of ``RENAME_AGE`` applies to choices from the second cycle after the
+APB access phase, and the choice in the first cycle after it still uses the old
+value. Ages are counted whatever the value and are not reset by the write, so a
+thread whose age already reaches the new value is aged at the first choice that
+uses it.
 
 Writing shares
 ~~~~~~~~~~~~~~
