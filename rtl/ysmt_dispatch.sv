@@ -24,6 +24,10 @@ module ysmt_dispatch
     input flush_t       [NumThreads-1:0]                  flush_i,
     input logic                                           mode_static_i,
 
+    // Age guard
+    input share_count_t [NumThreads-1:0] rob_minimum_i,
+    input rename_age_t                   rename_age_i,
+
     // Allowances of this R1 and room in the next one
     input count_t [NumThreads-1:0]                rob_allow_i,
     input count_t [NumThreads-1:0]                int_allow_i,
@@ -549,6 +553,48 @@ module ysmt_dispatch
     end
   end
 
+  // Age guard state, updated from the previous cycle's choice
+  // The guard never reads this cycle's choice, so it adds only a priority select on flags to
+  // the choice path.
+  thread_mask_t under;
+  thread_mask_t passable_d;
+  thread_mask_t passable_q;
+  thread_mask_t passed;
+  thread_mask_t aged;
+  thread_mask_t aged_d;
+  thread_mask_t aged_q;
+  rename_age_t [NumThreads-1:0] age_d;
+  rename_age_t [NumThreads-1:0] age_q;
+
+  // Compare micro-ops in flight with the ROB minimum, the R1 group late
+  always_comb begin
+    logic signed [InflightW+1:0] gap;
+    count_t r1_here;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      gap = $signed((InflightW + 2)'(rob_minimum_i[thread])) -
+          $signed((InflightW + 2)'(inflight[thread]));
+      r1_here = (r1_thread == ThreadW'(thread)) ? accept_count : '0;
+      under[thread] = gap > $signed((InflightW + 2)'(r1_here));
+    end
+  end
+
+  assign passable_d = eligible & under;
+
+  // Count choices that passed each thread over
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      passed[thread] = passable_q[thread] && sel_thread_q != ThreadW'(thread);
+      age_d[thread]  = '0;
+      if (passed[thread]) begin
+        age_d[thread] = (age_q[thread] == '1) ? age_q[thread] : age_q[thread] + RenameAgeW'(1);
+      end
+
+      // Aged at the next choice if passed over at this one as well
+      aged_d[thread] = rename_age_i != '0 && age_d[thread] >= rename_age_i - RenameAgeW'(1);
+      aged[thread]   = aged_q[thread] && passed[thread];
+    end
+  end
+
   // Add the R1 group as a small count, then choose the eligible thread with the fewest
   logic [NumThreads-1:0][NumThreads-1:0] prefer;
   thread_mask_t winner;
@@ -581,8 +627,10 @@ module ysmt_dispatch
               diff_low[thread][other] == '0;
         end
         prefer[thread][other] = distance[thread] <= distance[other];
-        if (!mode_static_i) begin
+        if (!mode_static_i && !aged[thread] && !aged[other]) begin
           prefer[thread][other] = fewer || (same && prefer[thread][other]);
+        end else if (aged[thread] != aged[other]) begin
+          prefer[thread][other] = aged[thread];
         end
       end
     end
@@ -615,6 +663,9 @@ module ysmt_dispatch
       serial_q <= '0;
       wait_q <= '0;
       rest_q <= '0;
+      passable_q <= '0;
+      age_q <= '0;
+      aged_q <= '0;
     end else begin
       sel_valid_q  <= eligible != '0;
       sel_thread_q <= choice;
@@ -631,6 +682,9 @@ module ysmt_dispatch
       serial_q <= serial_d;
       wait_q <= wait_d;
       rest_q <= rest_d;
+      passable_q <= passable_d;
+      age_q <= age_d;
+      aged_q <= aged_d;
     end
   end
 
@@ -653,7 +707,41 @@ module ysmt_dispatch
     `YSMT_ASSERT(QueueWithinAllowance, take_queue[queue_id] <= allow.queue_entries[queue_id])
   end
 
+  // Age guard: aged threads go first, and no thread waits past the limit plus one pass per thread
+  `YSMT_ASSERT(AgedGoesFirst, (eligible & aged) != '0 |-> aged[choice])
+  `YSMT_ASSERT(PassedAfterChoice, passable_q != '0 |-> sel_valid_q)
+
+`ifndef SYNTHESIS
+  // Cycles since the age limit last changed, saturating
+  localparam int unsigned SteadyCycles = 8;
+
+  logic [3:0] limit_steady_q;
+  rename_age_t limit_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_steady_q <= '0;
+      limit_last_q   <= '0;
+    end else begin
+      limit_last_q <= rename_age_i;
+      if (rename_age_i != limit_last_q) begin
+        limit_steady_q <= '0;
+      end else if (limit_steady_q != '1) begin
+        limit_steady_q <= limit_steady_q + 4'd1;
+      end
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_age_check
+    `YSMT_ASSERT(AgeWithinBound,
+                 rename_age_i != '0 && 32'(limit_steady_q) >= SteadyCycles |->
+                 32'(age_d[thread]) <= 32'(rename_age_i) + NumThreads - 1)
+  end
+`endif
+
   `YSMT_COVER(ChosenNothingAdmitted, sel_valid_q && !r1_valid_o)
+  `YSMT_COVER(AgedChosen, (eligible & aged) != '0 && !$onehot(eligible))
+  `YSMT_COVER(AgedPassedOver, $countones(eligible & aged) > 1)
   `YSMT_COVER(FullGroup, accept_count == count_t'(Width))
 
 endmodule

@@ -83,6 +83,7 @@ module ysmt_engine
   logic [NumThreads-1:0] replay_throttled;
   logic [15:0] replay_threshold;
   logic [15:0] replay_decay;
+  rename_age_t rename_age;
   replay_apply_t replay_apply;
 
   // Shares, mode and throttles
@@ -111,6 +112,7 @@ module ysmt_engine
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i(miss_throttled),
+      .rename_age_i    (rename_age),
       .replay_apply_i  (replay_apply),
       .flush_i         (flush),
       .commit_release_i(commit_release),
@@ -200,7 +202,8 @@ module ysmt_engine
       .retired_count_o   (retired_count),
       .issued_count_o    (issued_count),
       .replay_threshold_o(replay_threshold),
-      .replay_decay_o    (replay_decay)
+      .replay_decay_o    (replay_decay),
+      .rename_age_o      (rename_age)
   );
 
   assign flush_o = flush;

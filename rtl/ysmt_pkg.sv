@@ -408,6 +408,11 @@ package ysmt_pkg;
 
   typedef share_t [NumResources-1:0] thread_shares_t;
 
+  // Age limit of the rename choice
+  localparam int unsigned RenameAgeW = 8;
+
+  typedef logic [RenameAgeW-1:0] rename_age_t;
+
   // Software control of one thread
   typedef struct packed {
     logic  park;

@@ -30,7 +30,8 @@ module ysmt_regs
     output logic           [NumThreads-1:0][31:0] retired_count_o,
     output logic           [NumThreads-1:0][31:0] issued_count_o,
     output logic           [          15:0]       replay_threshold_o,
-    output logic           [          15:0]       replay_decay_o
+    output logic           [          15:0]       replay_decay_o,
+    output rename_age_t                           rename_age_o
 );
 
   localparam logic [31:0] IdValue = 32'h5953_4D54;
@@ -39,6 +40,8 @@ module ysmt_regs
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
   localparam logic [11:0] ThreadBase = 12'h100;
   localparam int unsigned ThreadStrideW = 5;
   localparam logic [4:0] ThreadCtrl = 5'h00;
@@ -52,12 +55,16 @@ module ysmt_regs
   localparam int unsigned ShareFieldW = 16;
   localparam logic [15:0] ReplayThresholdReset = 16'd24;
   localparam logic [15:0] ReplayDecayReset = 16'd16;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam rename_age_t RenameAgeReset = RenameAgeW'(16);
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
   localparam int unsigned RetireCountW = $clog2(NumRetireSlots + 1);
 
   logic                                  mode_static_q;
   logic           [          15:0]       replay_threshold_q;
   logic           [          15:0]       replay_decay_q;
+  rename_age_t                           rename_age_q;
   xlen_t          [NumThreads-1:0]       start_pc_q;
   thread_ctrl_t   [NumThreads-1:0]       thread_ctrl_q;
   logic           [NumThreads-1:0][31:0] retired_q;
@@ -164,6 +171,11 @@ module ysmt_regs
         AddrMode: read_data = {31'd0, mode_static_q};
         AddrReplayThreshold: read_data = {16'd0, replay_threshold_q};
         AddrReplayDecay: read_data = {16'd0, replay_decay_q};
+        AddrVersion: begin
+          read_data   = {16'd0, VersionMajor, VersionMinor};
+          write_error = 1'b1;
+        end
+        AddrRenameAge: read_data = 32'(rename_age_q);
         default: address_error = 1'b1;
       endcase
     end
@@ -179,6 +191,7 @@ module ysmt_regs
       mode_static_q <= 1'b0;
       replay_threshold_q <= ReplayThresholdReset;
       replay_decay_q <= ReplayDecayReset;
+      rename_age_q <= RenameAgeReset;
       start_pc_q <= '0;
       for (int thread = 0; thread < NumThreads; thread++) begin
         for (int resource = 0; resource < NumResources; resource++) begin
@@ -203,6 +216,9 @@ module ysmt_regs
       end
       if (!thread_hit && apb_paddr_i == AddrReplayDecay) begin
         replay_decay_q <= apb_pwdata_i[15:0];
+      end
+      if (!thread_hit && apb_paddr_i == AddrRenameAge) begin
+        rename_age_q <= apb_pwdata_i[RenameAgeW-1:0];
       end
     end
   end
@@ -269,6 +285,7 @@ module ysmt_regs
   assign issued_count_o = issued_q;
   assign replay_threshold_o = replay_threshold_q;
   assign replay_decay_o = replay_decay_q;
+  assign rename_age_o = rename_age_q;
 
   `YSMT_ASSERT(ApbEnableWithSelect, apb_penable_i |-> apb_psel_i)
   `YSMT_ASSERT(ApbSetupThenAccess, (apb_psel_i && !apb_penable_i) |=> apb_psel_i && apb_penable_i)

@@ -36,6 +36,7 @@ module ysmt_rename_dispatch
     input thread_shares_t [NumThreads-1:0] shares_i,
     input thread_state_e  [NumThreads-1:0] thread_state_i,
     input logic           [NumThreads-1:0] miss_throttled_i,
+    input rename_age_t                     rename_age_i,
 
     // Recovery and commit
     input flush_t        [NumThreads-1:0] flush_i,
@@ -132,6 +133,16 @@ module ysmt_rename_dispatch
   thread_t map_restore_thread;
   logic [SnapshotW-1:0] map_restore;
 
+  // ROB minimum in force, for the age guard
+  share_count_t [NumThreads-1:0] rob_minimum;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      rob_minimum[thread] = mode_static_i ? share_static(ResRob).minimum :
+          shares_i[thread][ResRob].minimum;
+    end
+  end
+
   // Thread choice and admission
   ysmt_dispatch u_dispatch (
       .clk_i          (clk_i),
@@ -145,6 +156,8 @@ module ysmt_rename_dispatch
       .alu_port_load_i(alu_port_load_i),
       .flush_i        (flush_i),
       .mode_static_i  (mode_static_i),
+      .rob_minimum_i  (rob_minimum),
+      .rename_age_i   (rename_age_i),
       .rob_allow_i    (rob_allow),
       .int_allow_i    (int_allow),
       .fp_allow_i     (fp_allow),

@@ -18,6 +18,14 @@
 #define YSMT_MODE_STATIC            0x00000001u
 #define YSMT_REPLAY_THRESHOLD       0x00Cu
 #define YSMT_REPLAY_DECAY           0x010u
+#define YSMT_VERSION                0x014u
+#define YSMT_VERSION_VALUE          0x00000100u
+#define YSMT_VERSION_MINOR_MASK     0x000000FFu
+#define YSMT_VERSION_MAJOR_SHIFT    8u
+#define YSMT_VERSION_MAJOR_MASK     0x0000FF00u
+#define YSMT_RENAME_AGE             0x018u
+#define YSMT_RENAME_AGE_MASK        0x000000FFu
+#define YSMT_RENAME_AGE_RESET       16u
 
 /* Per-thread registers */
 #define YSMT_THREAD_BASE            0x100u
