@@ -115,7 +115,11 @@ One thread is renamed per cycle. The choice for the next cycle is made from
 registered state: the eligible thread with the fewest micro-ops in flight wins,
 with a rotating pointer for ties. A thread is eligible only when the first
 micro-op of its presented group fits its allowances, so a thread that would
-admit nothing never holds the rename slot.
+admit nothing never holds the rename slot. An age guard limits the wait of a
+thread under its ROB minimum. Once it has been passed over at ``RENAME_AGE``
+consecutive choices (16 after reset), it goes ahead of the threads that are
+not aged. Its counters are updated from the previous cycle's choice, so the
+guard adds only a priority on registered flags to the choice.
 
 Admission takes the longest prefix of the group that fits. Allowances are
 computed a cycle ahead from registered counts, minus what the groups in R1 and

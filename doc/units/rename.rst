@@ -79,6 +79,50 @@ is kept in one preference matrix. In static mode (``mode_static_i``) the matrix
 holds the pointer order alone, so the choice is round-robin among the eligible
 threads, and eligibility depends only on the thread's own allowances.
 
+Age guard
+---------
+
+The age guard implements the rule of the same name in the interface chapter.
+It is built so that the choice itself only gains a priority on flags that are
+ready early in the cycle. The choice path from the R2 partition state and
+from ``fe_group_i`` to ``sel_thread_q`` is the worst path of the engine, so the
+guard never reads the choice of the same cycle.
+
+=================  ==========================================================================
+Signal             Meaning
+=================  ==========================================================================
+``under``          Micro-ops in flight, with the R1 group, below ``rob_minimum_i``. The
+                   difference is taken from registers and only compared with the R1 count
+``passable_q``     ``eligible & under`` of the previous cycle's choice
+``passed``         ``passable_q`` of every thread but ``sel_thread_q``, so the thread was
+                   passed over at the previous choice
+``age_q``          Consecutive passes up to the choice two cycles back, 8 bits, saturating
+``aged_q``         ``age_d`` (passes up to the previous choice) reaches ``rename_age_i - 1``
+``aged``           ``aged_q & passed``, the thread has been passed over at the last
+                   ``rename_age_i`` choices
+=================  ==========================================================================
+
+``aged`` enters the preference matrix. An aged thread is preferred to one that
+is not, and two aged threads are ordered by the pointer, in both modes. The rest
+of the matrix is unchanged. Because ``aged`` comes from flops and the registered
+choice, the change adds one AND-OR term behind the comparison of micro-ops in
+flight. ``under`` is the only new logic that waits for the R1 count, and it ends
+in the ``passable_q`` flop.
+
+``ysmt_rename_dispatch`` gives the ROB minimum in force, the ``SHARE(T,0)``
+minimum or the static quarter, on ``rob_minimum_i``. ``rename_age_i`` comes from
+``RENAME_AGE`` in ``ysmt_regs``. The value read in a cycle sets ``aged_q`` for the
+next one, which is why a write applies to choices from the second cycle after
+its access phase. A limit of zero keeps ``aged_q`` low, and the choice is then the
+one without the guard.
+
+A thread under its ROB minimum passes through ``age_d`` values 1 to A before it is
+aged, and the pointer reaches it after at most ``NumThreads - 1`` more choices,
+because every aged winner lies between the pointer and the thread.
+``AgeWithinBound`` checks ``age_d <= rename_age_i + NumThreads - 1`` in every
+cycle, once the limit has been steady for eight cycles. ``AgedGoesFirst`` checks
+that the winner is aged whenever an eligible thread is.
+
 Admission
 ---------
 
@@ -272,6 +316,10 @@ Assertion                   Property
 ``FpMappedNotFree``         register is exactly one of free, mapped or awaiting release
 ``AtMostEightPerThread``    Checkpoints per thread
 ``AcceptWithinCount``       ``fe_accept_o[T]`` never exceeds ``fe_count_i[T]``
+``AgeWithinBound``          No thread under its ROB minimum is passed over in more than
+                            ``rename_age_i + NumThreads - 1`` consecutive choices
+``AgedGoesFirst``           An aged eligible thread is never passed over for one that is
+                            not aged
 ``TakeWithinCap``           A group never takes a unit of a resource past the cap its
                             allowance was computed with
 ``NoDispatchInFlushCycle``  No group of a flushed thread is dispatched
