@@ -752,8 +752,11 @@ micro-ops in flight, because that thread wins the choice, whether it is renamed
 or loses its group to its own recovery or to a wrong guess after a whole group.
 The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
 in the cycle of the choice. A thread with more micro-ops in flight than it
-never takes its rename slot. The age guard below limits the cycles that are
-not counted, so a thread below its minimums also has a bound in dynamic mode.
+takes its rename slot only as an aged thread of the age guard below, and such a
+cycle is counted. With ``RENAME_AGE`` of three or more, at most three of these
+cycles come in a row, because every other thread can be aged only once in
+them. The age guard also limits the cycles that are not counted, so a thread
+below its minimums has a bound in dynamic mode as well.
 
 Age guard
 ~~~~~~~~~
