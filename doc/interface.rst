@@ -794,7 +794,7 @@ A thread that stays eligible and under its ROB minimum is therefore passed over
 in at most A + 3 consecutive choices, and it is chosen at the next one. It is
 aged after at most A of them, and while it stays aged each winner lies between
 the pointer and the thread, so the pointer reaches it after at most three
-more. Every micro-op takes a ROB entry, so a thread whose next micro-op fits
+more (one more in the two-thread build). Every micro-op takes a ROB entry, so a thread whose next micro-op fits
 under its minimums is under its ROB minimum, and the bound covers it. Its group
 is taken in R1 of the cycle after the choice, unless a rename rule of its own
 stops it there (a flush, a block, a group that is no longer presented, or a
