@@ -123,6 +123,30 @@ because every aged winner lies between the pointer and the thread.
 cycle, once the limit has been steady for eight cycles. ``AgedGoesFirst`` checks
 that the winner is aged whenever an eligible thread is.
 
+The reset limit of 16 gives a bound of 19 passes. It is far above the three
+passes that the rotating pointer allows, so the guard stays out of the way of
+threads that take turns normally, and every target is still met.
+The table gives the top-level tests (``make test``) run with the guard at its
+reset value.
+
+==================================  ================================  ============
+Test                                Figure                            Target
+==================================  ================================  ============
+``mt_rename_bandwidth``             4.000 micro-ops per cycle         3.5 or more
+``mt_fairness_identical``           Largest deviation 0.59%           Within 5%
+``fairness_missing_dynamic``        Others keep 100.1%                85% or more
+``fairness_missing_static``         Others keep 99.4%                 85% or more
+``mt_double_flush_last_reg_s22``    Longest wait of a thread below    No target
+                                    its minimums, 9 cycles
+==================================  ================================  ============
+
+In the last ``make test`` run without the guard the longest wait in
+``mt_double_flush_last_reg_s22`` was 344 cycles, and the other four figures were
+4.000, 0.37%, 101.0% and 99.4%. In the
+rename cluster test the guard changes the choice only in the ``shares`` case,
+the one case whose threads have ROB minimums, so its reference of the thread
+choice must model the guard there.
+
 Admission
 ---------
 
