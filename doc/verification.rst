@@ -569,19 +569,19 @@ off, and both print every thread's retired micro-ops per cycle.
 
 .. table:: Replay figures of these tests in ``make test``, run alone
 
-   ==================================  ===============  ===============  ==================================
-   Test                                Replayed issues  Load-dependent   Retired micro-ops per cycle,
-                                                        micro-ops        threads 0 to 3
-   ==================================  ===============  ===============  ==================================
-   ``replay_rate_four_threads``        0.15% (14 of     16.4%, and 9.9%  not measured
-                                       9,290)           of the loads
-                                                        read within four
-   ``replay_rate_dense``               2.36% (316 of    27.2%, and 66.7% 0.516, 0.520, 0.487, 0.554
-                                       13,376)          of the loads
-                                                        read within four
-   ``replay_rate_dense_unthrottled``   2.36% (316 of    as above         0.516, 0.520, 0.487, 0.554
+   ==================================  ===============  ==================  ==================================
+   Test                                Replayed issues  Load-dependent      Retired micro-ops per cycle,
+                                                        micro-ops           threads 0 to 3
+   ==================================  ===============  ==================  ==================================
+   ``replay_rate_four_threads``        0.15% (14 of     16.4%, and 9.9%     not measured
+                                       9,290)           of the loads read
+                                                        within four
+   ``replay_rate_dense``               2.36% (316 of    27.2%, and 66.7%    0.516, 0.520, 0.487, 0.554
+                                       13,376)          of the loads read
+                                                        within four
+   ``replay_rate_dense_unthrottled``   2.36% (316 of    as above            0.516, 0.520, 0.487, 0.554
                                        13,376)
-   ==================================  ===============  ===============  ==================================
+   ==================================  ===============  ==================  ==================================
 
 No thread of the dense mix reached the reset threshold, so the throttle never
 engaged (the reference model saw no throttled cycle) and the two dense runs
