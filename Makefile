@@ -2,9 +2,11 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint elab test test-unit test-top mutants model clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model clean
 
 MUTANTS_SET ?= all
+COVERAGE_MIN ?= 90
+COVERAGE_ENFORCE ?= 1
 
 all: lint elab test
 
@@ -21,6 +23,9 @@ test-unit:
 
 test-top:
 	bash dv/scripts/run_top.sh
+
+coverage:
+	COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE) bash scripts/coverage.sh
 
 mutants:
 	MUTANTS_SET=$(MUTANTS_SET) bash scripts/mutants.sh

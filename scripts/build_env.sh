@@ -24,3 +24,29 @@ if command -v ccache >/dev/null; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
 fi
+
+# Coverage instrumentation of line, branch and cover points, when YSMT_COVERAGE is 1
+export YSMT_COVERAGE=${YSMT_COVERAGE:-0}
+YSMT_COVERAGE_FLAGS=
+if [ "$YSMT_COVERAGE" = 1 ]; then
+  YSMT_COVERAGE_FLAGS="--coverage-line --coverage-user dv/coverage/coverage.vlt"
+  export YSMT_COVERAGE_DATA=${YSMT_COVERAGE_DATA:-$PWD/build/coverage/data}
+  mkdir -p "$YSMT_COVERAGE_DATA"
+fi
+export YSMT_COVERAGE_FLAGS
+
+# Plusarg that names the coverage data file of one run
+coverage_file() {
+  if [ "$YSMT_COVERAGE" = 1 ]; then
+    echo "+verilator+coverage+file+$YSMT_COVERAGE_DATA/$1.dat"
+  fi
+}
+
+# Fail a run whose coverage data file is missing
+coverage_written() {
+  if [ "$YSMT_COVERAGE" = 1 ] && [ ! -s "$YSMT_COVERAGE_DATA/$1.dat" ]; then
+    echo "coverage data $1.dat missing"
+    return 1
+  fi
+  return 0
+}

@@ -5,12 +5,15 @@
 # Without names every test of dv/tests/tests.list runs.
 # YSMT_BUILD sets the build folder (build/top), YSMT_JOBS the parallel build
 # and test jobs (nproc, at most 8), TEST_TIMEOUT the limit of one test in seconds.
+# YSMT_COVERAGE=1 builds with coverage into build/coverage/top and writes one
+# coverage data file per test.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 # shellcheck source=scripts/build_env.sh
 source scripts/build_env.sh
 
 BUILD=${YSMT_BUILD:-build/top}
+[ "$YSMT_COVERAGE" = 1 ] && BUILD=${YSMT_BUILD:-build/coverage/top}
 OBJ=$BUILD/obj
 PROGRAMS=$BUILD/programs
 LOGS=$BUILD/logs
@@ -174,6 +177,7 @@ else
     ls dv/tb/*.sv | grep -v '_pkg\.sv$'
   )
   sources="$FILELIST $(grep -E '\.sv$' "$FILELIST") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null)"
+  [ "$YSMT_COVERAGE" = 1 ] && sources="$sources dv/coverage/coverage.vlt"
   binary=$OBJ/Vysmt_tb_top
   stale=0
   if [ ! -x "$binary" ]; then
@@ -194,7 +198,7 @@ else
     # shellcheck disable=SC2086
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --build-jobs "$JOBS" --verilate-jobs "$JOBS" \
-      --top-module ysmt_tb_top -Mdir "$OBJ" \
+      --top-module ysmt_tb_top -Mdir "$OBJ" $YSMT_COVERAGE_FLAGS \
       +incdir+rtl +incdir+dv/tb -f "$FILELIST" $tb_files >"$LOGS/build.log" 2>&1; then
       build_ok=1
     else
@@ -234,9 +238,13 @@ run_test() {
     echo "FAIL program or reference log missing:$missing" >"$verdict"
   else
     # shellcheck disable=SC2086
-    timeout "$TEST_TIMEOUT" "$OBJ/Vysmt_tb_top" +test="$name" $plus ${args[$i]} >"$testlog" 2>&1
+    [ "$YSMT_COVERAGE" = 1 ] && rm -f "$YSMT_COVERAGE_DATA/top_$name.dat"
+    timeout "$TEST_TIMEOUT" "$OBJ/Vysmt_tb_top" +test="$name" $plus ${args[$i]} \
+      $(coverage_file "top_$name") >"$testlog" 2>&1
     status=$?
-    if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$testlog"; then
+    if [ $status -eq 0 ] && ! coverage_written "top_$name" >>"$testlog"; then
+      echo "FAIL coverage data missing" >"$verdict"
+    elif [ $status -eq 0 ] && grep -q "^PASS $name\$" "$testlog"; then
       echo "PASS $((SECONDS - t0)) s" >"$verdict"
     elif [ $status -eq 124 ]; then
       echo "FAIL timed out after $TEST_TIMEOUT s" >"$verdict"

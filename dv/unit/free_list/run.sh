@@ -23,7 +23,7 @@ build() {
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
-    -Irtl ${defines[$name]} --top-module tb_free_list -Mdir "$out/$name" -o sim \
+    $YSMT_COVERAGE_FLAGS -Irtl ${defines[$name]} --top-module tb_free_list -Mdir "$out/$name" -o sim \
     rtl/ysmt_pkg.sv rtl/ysmt_free_list.sv dv/unit/free_list/tb_free_list.sv \
     >"$out/$name.build.log" 2>&1
 }
@@ -44,8 +44,9 @@ for name in "${configs[@]}"; do
     continue
   fi
   echo "free_list: running $name"
-  "$out/$name/sim" +verilator+rand+reset+2 | tee "$out/$name.log"
-  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log"; then
+  "$out/$name/sim" +verilator+rand+reset+2 $(coverage_file "unit_free_list_$name") | tee "$out/$name.log"
+  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log" ||
+    ! coverage_written "unit_free_list_$name"; then
     echo "free_list: $name FAILED"
     status=1
   fi

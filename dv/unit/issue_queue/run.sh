@@ -19,17 +19,21 @@ build_test() {
   local name=$1 top=$2
   shift 2
   verilator --binary --timing --timescale 1ns/1ps --assert -j "$jobs" -Wno-fatal -Wno-lint \
-    -Wno-style -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" -Irtl +define+YSMT_NUM_THREADS="$threads" --top-module "$top" \
+    -Wno-style -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_COVERAGE_FLAGS -Irtl +define+YSMT_NUM_THREADS="$threads" --top-module "$top" \
     --Mdir "$build/${name}_t${threads}" -o tb "$@" >"$build/${name}_t${threads}.build.log" 2>&1
 }
 
 # Run one testbench and add up its result line
 run_test() {
   local name=$1 dir=$build/${name}_t${threads} line
-  "$dir/tb" | tee "$dir.log"
+  "$dir/tb" $(coverage_file "unit_${name}_t${threads}") | tee "$dir.log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir.log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "$name: run ended without a result"
+    total_failed=$((total_failed + 1))
+    return
+  fi
+  if ! coverage_written "unit_${name}_t${threads}"; then
     total_failed=$((total_failed + 1))
     return
   fi

@@ -21,7 +21,7 @@ build() {
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
-    -Irtl ${defines[$name]} --top-module tb_regs -Mdir "$out/$name" -o sim \
+    $YSMT_COVERAGE_FLAGS -Irtl ${defines[$name]} --top-module tb_regs -Mdir "$out/$name" -o sim \
     rtl/ysmt_pkg.sv rtl/ysmt_regs.sv dv/unit/regs/tb_regs.sv >"$out/$name.build.log" 2>&1
 }
 
@@ -41,10 +41,14 @@ for name in "${configs[@]}"; do
     continue
   fi
   echo "regs: running $name"
-  "$out/$name/sim" | tee "$out/$name.log"
+  "$out/$name/sim" $(coverage_file "unit_regs_$name") | tee "$out/$name.log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/$name.log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "regs: $name ended without a result"
+    failed=$((failed + 1))
+    continue
+  fi
+  if ! coverage_written "unit_regs_$name"; then
     failed=$((failed + 1))
     continue
   fi

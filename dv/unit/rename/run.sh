@@ -23,7 +23,7 @@ build() {
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
-    -Irtl ${defines[$name]} --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
+    $YSMT_COVERAGE_FLAGS -Irtl ${defines[$name]} --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
     >"$out/$name.build.log" 2>&1
 }
 
@@ -43,8 +43,9 @@ for name in "${configs[@]}"; do
     continue
   fi
   echo "rename: running $name"
-  "$out/$name/sim" +verilator+rand+reset+2 | tee "$out/$name.log"
-  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log"; then
+  "$out/$name/sim" +verilator+rand+reset+2 $(coverage_file "unit_rename_$name") | tee "$out/$name.log"
+  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log" ||
+    ! coverage_written "unit_rename_$name"; then
     echo "rename: $name FAILED"
     status=1
   fi

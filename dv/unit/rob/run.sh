@@ -10,7 +10,7 @@ DEFINES=${DEFINES:-}
 mkdir -p "$BUILD"
 echo "rob unit: building in $BUILD"
 # shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -j "$YSMT_JOBS" -Wno-fatal -Wno-lint -Wno-style $DEFINES \
+if ! verilator --binary --timing --assert -j "$YSMT_JOBS" -Wno-fatal -Wno-lint -Wno-style $DEFINES $YSMT_COVERAGE_FLAGS \
   -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" \
   -Irtl --top-module tb_rob -Mdir "$BUILD" -o tb_rob \
   rtl/ysmt_pkg.sv rtl/ysmt_ram_1r1w.sv rtl/ysmt_rob.sv rtl/ysmt_rob_commit.sv \
@@ -46,7 +46,8 @@ for index in "${!runs[@]}"; do
   decode "${runs[$index]}"
   echo "rob unit: running $test $mode seed $seed"
   # shellcheck disable=SC2086
-  "$BUILD/tb_rob" +test="$test" +seed="$seed" $mode "$@" >"$log" 2>&1 &
+  "$BUILD/tb_rob" +test="$test" +seed="$seed" $mode "$@" \
+    $(coverage_file "unit_rob_${test}${mode:+_static}_s$seed") >"$log" 2>&1 &
   pids[$index]=$!
 done
 
@@ -57,7 +58,8 @@ for index in "${!runs[@]}"; do
   wait "${pids[$index]}"
   decode "${runs[$index]}"
   grep -E "tb_rob: (cycle|reset|[0-9]+ checks)|FAIL|Assertion|assertion|%Error" "$log" | head -20
-  if grep -q "^1 passed, 0 failed$" "$log" && ! grep -q -E "assertion|%Error" "$log"; then
+  if grep -q "^1 passed, 0 failed$" "$log" && ! grep -q -E "assertion|%Error" "$log" &&
+    coverage_written "unit_rob_${test}${mode:+_static}_s$seed"; then
     passed=$((passed + 1))
   else
     echo "rob unit: $test $mode seed $seed FAILED"
