@@ -2,7 +2,8 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model clean
+.PHONY: all lint elab test test-unit test-top coverage coverage-unit coverage-top coverage-report \
+	mutants model clean
 
 MUTANTS_SET ?= all
 COVERAGE_MIN ?= 90
@@ -24,8 +25,19 @@ test-unit:
 test-top:
 	bash dv/scripts/run_top.sh
 
+COVERAGE_ENV = COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE)
+
 coverage:
-	COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE) bash scripts/coverage.sh
+	$(COVERAGE_ENV) bash scripts/coverage.sh all
+
+coverage-unit:
+	bash scripts/coverage.sh unit
+
+coverage-top:
+	bash scripts/coverage.sh top
+
+coverage-report:
+	$(COVERAGE_ENV) bash scripts/coverage.sh report
 
 mutants:
 	MUTANTS_SET=$(MUTANTS_SET) bash scripts/mutants.sh

@@ -294,6 +294,19 @@ module ysmt_tb_top;
       .error_count_o(share_errors)
   );
 
+  // Cover points
+  ysmt_tb_cover u_cover (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .redirect_i   (redirect),
+      .issue_i      (issue),
+      .cpl_i        (cpl),
+      .load_status_i(load_status),
+      .flush_i      (flush),
+      .retire_i     (retire),
+      .status_i     (status)
+  );
+
   assign cpl = cpl_exec | cpl_lsu;
   assign irq = irq_q;
 
