@@ -94,6 +94,12 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def cell(hit, total):
+    if not total:
+        return f"{'-':>13} {'-':>6}"
+    return f"{f'{hit}/{total}':>13} {percent(hit, total):6.1f}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True)
@@ -162,16 +168,13 @@ def main():
             mark = "  below"
             below.append(name)
         out.append(
-            f"{os.path.basename(name):28} {line_hit:>6}/{line_total:<6} {line_pct:6.1f} "
-            f"{branch_hit:>6}/{branch_total:<6} {branch_pct:6.1f} {skipped:>5}{mark}"
+            f"{os.path.basename(name):28} {cell(line_hit, line_total)} "
+            f"{cell(branch_hit, branch_total)} {skipped:>5}{mark}"
         )
     out.append("-" * len(header))
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
-    out.append(
-        f"{'Total':28} {total[0]:>6}/{total[1]:<6} {line_pct:6.1f} "
-        f"{total[2]:>6}/{total[3]:<6} {branch_pct:6.1f}"
-    )
+    out.append(f"{'Total':28} {cell(total[0], total[1])} {cell(total[2], total[3])}")
     out.append("")
     if below:
         out.append(f"Units below {args.min:g}%: " + ", ".join(os.path.basename(n) for n in below))
@@ -217,6 +220,7 @@ def main():
     out.append("")
 
     # Lines not hit
+    printed = len(out)
     out.append("Lines with a line or branch not hit")
     for name in units:
         if name not in missed:
@@ -228,18 +232,24 @@ def main():
     out.append("")
 
     # Verdict
+    verdict_start = len(out)
     met = line_pct >= args.min and branch_pct >= args.min
     verdict = "MET" if met else "NOT MET"
     out.append(
         f"Coverage target {verdict}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
         f"target {args.min:g}% each"
     )
+    if not total[1] or not total[3]:
+        fail("no line or branch of the RTL in the coverage data")
     if not met:
         if args.enforce:
             status = 1
         else:
             out.append("The target is not enforced in this run (COVERAGE_ENFORCE=0)")
-    if unmet:
+    if not points:
+        out.append("Cover points FAILED: none in the coverage data")
+        status = 1
+    elif unmet:
         out.append(f"Cover points FAILED: {', '.join(unmet)}")
         status = 1
     else:
@@ -247,10 +257,9 @@ def main():
 
     with open(args.report, "w") as report:
         report.write("\n".join(out) + "\n")
-    summary = out[: 4 + len(rows) + 4 + 2]
-    print("\n".join(summary))
-    print(f"[coverage] report in {args.report}")
-    print("\n".join(out[-3:]))
+    print("\n".join(out[:printed]))
+    print(f"Lines not hit are listed in {args.report}")
+    print("\n".join(out[verdict_start:]))
     return status
 
 
