@@ -43,9 +43,24 @@ def read_info(path):
     return files
 
 
+def point_name(fields, labels):
+    """Label of a cover property from its source line, else the name in the data"""
+    path = fields.get("f", "")
+    if path not in labels:
+        labels[path] = {}
+        if os.path.isfile(path):
+            with open(path) as source:
+                for number, text in enumerate(source, 1):
+                    match = re.search(r"(\w+)\s*:\s*cover\s+property", text)
+                    if match:
+                        labels[path][number] = match.group(1)
+    return labels[path].get(int(fields.get("l", "0")), fields.get("o", ""))
+
+
 def read_user_points(folder):
     """Cover point counts of the testbench per run"""
     runs = {}
+    labels = {}
     paths = sorted(glob.glob(os.path.join(folder, "*.dat")))
     if not paths:
         fail(f"no coverage data in {folder}")
@@ -65,7 +80,7 @@ def read_user_points(folder):
                 )
                 if fields.get("t") != "user" or not fields.get("f", "").startswith("dv/tb/"):
                     continue
-                name = fields.get("o", "")
+                name = point_name(fields, labels)
                 counts[name] = counts.get(name, 0) + int(match.group(2))
     return runs
 
