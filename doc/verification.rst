@@ -24,6 +24,8 @@ Block                   Role
                         store queue releases and the ``tohost`` word
 ``ysmt_tb_compare``     Compares each retire slot with the reference commit log
 ``ysmt_tlm``            Transaction-level reference model of the engine
+``ysmt_tb_cover``       Cover points of the test plan, from the ports and a few internal
+                        signals of dispatch, recovery and the issue queues
 ======================  ==================================================================
 
 The top level drives the clock (320 MHz) and the reset, performs an APB read of
@@ -854,25 +856,158 @@ average above 20), one row took 180 s to 260 s against the reorder buffer test
 and 660 s to 810 s against the rename cluster test, most of it in the
 Verilator builds of the testbench.
 
-Cover points
-------------
+Coverage
+--------
 
-These events are to be collected once coverage runs. Most of them can be
-counted from the ports by the reference model.
+``make coverage`` runs the unit testbenches and the top-level tests as
+``make test`` does, on models that Verilator builds with line and branch
+coverage of the RTL and with the cover points of the testbench
+(``--coverage-line --coverage-user``). Its test verdicts are those of
+``make test``, with the same known failures, so the suites need not run twice.
+Each run writes its own data file into ``build/coverage/data``. The data files
+are then merged with ``verilator_coverage`` into ``build/coverage/merged.dat``,
+the lcov file ``merged.info`` and annotated sources in
+``build/coverage/annotated``, and ``dv/coverage/report.py`` writes
+``build/coverage/report.txt``. The report holds the table of units, the cover
+points with their counts, and every line of the RTL with a line or branch point
+that was not hit.
 
-* A mispredict taken while the same thread has a group in R1 and in R2.
-* A mispredict on a branch without a checkpoint, with the walker idle and busy.
-* A full flush in the cycle after a store commits.
-* A completion and a flush of the same micro-op in one cycle.
-* A load status for a killed load.
-* Commit and mispredict of one thread in one cycle.
-* Two mispredicts of one thread in flight, the older resolving second.
-* A group cut by each limit: free registers of each class, reorder buffer, each
-  issue queue, store queue credits, a second branch and a serializing micro-op.
-* The thread's destination registers in flight at its cap, and the pool total at
-  the size of the pool.
-* A divide selected while a multiply is presented in the same cycle.
-* Each redirect kind, and a reset with micro-ops in every pipeline stage.
+The two suites can also run apart, for example side by side in CI, followed by
+the report::
+
+   make coverage-unit
+   make coverage-top
+   make coverage-report
+
+The build scripts take the coverage build from ``YSMT_COVERAGE=1``, which
+``scripts/coverage.sh`` sets. The top-level testbench is then built into
+``build/coverage/top``, so a plain build in ``build/top`` is never mistaken for
+an instrumented one.
+
+=======================  =========================================================
+Variable                 Meaning
+=======================  =========================================================
+``COVERAGE_MIN``         Target of the line and of the branch total, in percent (90)
+``COVERAGE_ENFORCE``     ``0`` prints the verdict of the target without failing on
+                         it (1)
+=======================  =========================================================
+
+A line point of Verilator is a block of statements, such as an ``always`` body,
+an ``if`` or ``else`` arm or a ``case`` item, and it is reported at its first
+line. The branch points are the two arms of every ``if`` and conditional
+operator that ``verilator_coverage`` writes into the lcov file. The target is
+90% of the line points and 90% of the branch points of ``rtl/``, each counted
+on its own over the whole RTL. The testbenches are left out by
+``dv/coverage/coverage.vlt``. The target fails when either total is below 90%.
+It also fails when a test fails, when a run leaves no data file, when a line of
+the data cannot be parsed and when a cover point is not reached by its test.
+
+``dv/coverage/exclusions.txt`` lists the lines that are left out, one per line
+with the text that must stand on that line and the reason. The report fails
+when the text no longer matches, so an edit of the RTL cannot move an exclusion
+to another line. A line is only excluded when a correct design can never reach
+it, such as code that computes a flag for an assertion. A line that no test
+reaches needs a test instead.
+
+The cover points of the test plan are cover properties of ``ysmt_tb_cover``,
+which the top level instantiates. They observe the engine ports and, where the
+event is internal, the dispatch unit, the recovery unit and the IQ1 select
+through hierarchical references. The share cover points follow the counters of
+the share block. ``dv/coverage/cover_points.txt`` names the test that must
+reach each point, and the report prints every count, the number of tests that
+reached it, and the count in the named test.
+
+.. table:: Cover points
+
+   ========================================  ====================================================
+   Cover point                               Event
+   ========================================  ====================================================
+   ``mispredict_r1_r2``                      A mispredict taken while R1 and R2 both hold a group
+                                             of the branch's thread
+   ``mispredict_no_checkpoint_walker_idle``  A mispredict on a branch without a checkpoint, no
+                                             walk pending
+   ``mispredict_no_checkpoint_walker_busy``  The same with a walk pending
+   ``full_flush_after_store_commit``         A full flush of a thread one cycle after a store of
+                                             that thread retired
+   ``completion_and_flush``                  A completion in the cycle in which a flush kills it
+   ``load_status_killed``                    A load status for a load that a flush killed since
+                                             its issue
+   ``commit_and_mispredict``                 A retirement and a mispredict taken of one thread in
+                                             one cycle
+   ``mispredict_older_second``               A mispredict taken on a branch older than the last
+                                             mispredict of its thread, within 64 cycles and with
+                                             no full flush between them
+   ``cut_rob``, ``cut_int_regs``,            The R1 group cut at its first left-out micro-op by
+   ``cut_fp_regs``, ``cut_store_credits``,   the reorder buffer allowance, the integer and FP
+   ``cut_iq0``, ``cut_iq1``, ``cut_mq``,     register allowances, the store credits, each issue
+   ``cut_fq``, ``cut_second_branch``,        queue, a second branch and a serializing micro-op
+   ``cut_serialize``
+   ``int_regs_at_cap``, ``fp_regs_at_cap``   A thread at its cap of integer or FP registers
+   ``int_pool_full``                         The integer registers in flight, summed from
+                                             ``status_o``, equal to the pool
+   ``divide_beside_multiply``                A divide selected at IQ1 while a multiply is on the
+                                             MDU issue port
+   ``redirect_mispredict``, ``_trap``,       Each redirect kind
+   ``_refetch``, ``_stop``, ``_resume``
+   ``reset_full_pipeline``                   A reset while R1, R2, an issue port and the reorder
+                                             buffer hold micro-ops
+   ``share_lent_wake``,                      The share block's cover points
+   ``share_double_flush_last_reg``,
+   ``share_checkpoint_exhaustion``,
+   ``share_miss_throttle``,
+   ``share_above_lowered_cap``
+   ========================================  ====================================================
+
+Coverage figures
+~~~~~~~~~~~~~~~~
+
+The coverage run of the top-level tests has not completed yet, so the whole-RTL
+totals and the counts of the cover points are not given here. The first run of
+``make coverage-unit`` (``YSMT_JOBS=3``, on a machine shared with other builds
+at a load average of 40 to 60) passed every unit testbench except the issue
+queue test, which was still running when this table was written. The table
+gives the unit testbenches alone, after the exclusions. Units without figures
+are not instantiated by a finished unit testbench. The figures are not the
+figures of the target, which counts the top-level tests too.
+
+.. table:: Line and branch coverage from the unit testbenches alone (``make coverage-unit``)
+
+   ===========================  ===================  ===================  ========
+   Unit                         Lines                Branches             Excluded
+   ===========================  ===================  ===================  ========
+   ``ysmt_busy_table.sv``       30/31 (96.8%)        34/38 (89.5%)        0
+   ``ysmt_checkpoint.sv``       35/36 (97.2%)        14/14 (100.0%)       0
+   ``ysmt_commit_recovery.sv``  12/12 (100.0%)       2/2 (100.0%)         2
+   ``ysmt_dispatch.sv``         297/298 (99.7%)      104/104 (100.0%)     0
+   ``ysmt_engine.sv``           -                    -                    0
+   ``ysmt_free_list.sv``        119/119 (100.0%)     140/140 (100.0%)     7
+   ``ysmt_issue_queue.sv``      -                    -                    0
+   ``ysmt_issue_stage.sv``      -                    -                    0
+   ``ysmt_map_table.sv``        31/31 (100.0%)       28/28 (100.0%)       0
+   ``ysmt_partition.sv``        179/181 (98.9%)      64/68 (94.1%)        0
+   ``ysmt_pkg.sv``              -                    -                    0
+   ``ysmt_ram_1r1w.sv``         6/6 (100.0%)         8/8 (100.0%)         0
+   ``ysmt_recovery.sv``         275/275 (100.0%)     71/71 (100.0%)       10
+   ``ysmt_regs.sv``             101/106 (95.3%)      39/41 (95.1%)        0
+   ``ysmt_rename.sv``           200/200 (100.0%)     62/62 (100.0%)       0
+   ``ysmt_rename_dispatch.sv``  26/26 (100.0%)       14/14 (100.0%)       0
+   ``ysmt_replay.sv``           -                    -                    0
+   ``ysmt_retire.sv``           93/93 (100.0%)       30/30 (100.0%)       0
+   ``ysmt_rob.sv``              292/292 (100.0%)     79/79 (100.0%)       5
+   ``ysmt_rob_commit.sv``       146/147 (99.3%)      55/57 (96.5%)        0
+   ``ysmt_schedule.sv``         -                    -                    0
+   ``ysmt_select.sv``           -                    -                    0
+   ``ysmt_wakeup.sv``           -                    -                    0
+   Total                        1842/1853 (99.4%)    744/756 (98.4%)
+   ===========================  ===================  ===================  ========
+
+Only ``ysmt_busy_table.sv`` is below 90% in this run, on branches (34 of 38).
+Whether the top-level tests reach its four missed arms is not known yet.
+
+The time of the instrumented runs could not be compared with plain runs on this
+machine, because the load of other builds (a load average of 40 to 70 on eight
+cores) stretched the build of the top-level testbench to more than an hour of
+wall-clock time. The comparison is to be measured on an idle machine.
 
 What is not covered yet
 -----------------------
