@@ -1004,10 +1004,14 @@ figures of the target, which counts the top-level tests too.
 Only ``ysmt_busy_table.sv`` is below 90% in this run, on branches (34 of 38).
 Whether the top-level tests reach its four missed arms is not known yet.
 
-The time of the instrumented runs could not be compared with plain runs on this
-machine, because the load of other builds (a load average of 40 to 70 on eight
-cores) stretched the build of the top-level testbench to more than an hour of
-wall-clock time. The comparison is to be measured on an idle machine.
+The cost of the instrumentation was measured on the reorder buffer test, whose
+nine runs took 60.2 s of CPU time instrumented and 54.0 s plain, 11% more, as
+the simulation reports of ``bash dv/unit/rob/run.sh`` give them with and
+without ``YSMT_COVERAGE=1``. Wall-clock times of the suites could not be
+compared on this machine, because the load of other builds (a load average of
+20 to 70 on eight cores) stretched the instrumented build of the top-level
+testbench to more than an hour. The wall-clock cost is to be measured on an
+idle machine.
 
 What is not covered yet
 -----------------------
