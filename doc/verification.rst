@@ -1060,7 +1060,9 @@ in any test, ``mt4_walker_shared`` included, and why was not found yet.
 The cost of the instrumentation was measured on the reorder buffer test, whose
 nine runs took 60.2 s of CPU time instrumented and 54.0 s plain, 11% more, as
 the simulation reports of ``bash dv/unit/rob/run.sh`` give them with and
-without ``YSMT_COVERAGE=1``. Wall-clock times of the suites could not be
+without ``YSMT_COVERAGE=1``. The 103 instrumented top-level tests took 178 s
+of simulation CPU time together, so the build of the testbench dominates that
+suite. Wall-clock times of the suites could not be
 compared on this machine, because the load of other builds (a load average of
 20 to 70 on eight cores) stretched the instrumented build of the top-level
 testbench to more than an hour. The wall-clock cost is to be measured on an
