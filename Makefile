@@ -2,7 +2,11 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint elab test test-unit test-top mutants model clean
+.PHONY: all lint elab test test-unit test-top coverage coverage-unit coverage-top coverage-report \
+	mutants model clean
+
+COVERAGE_MIN ?= 90
+COVERAGE_ENFORCE ?= 1
 
 all: lint elab test
 
@@ -19,6 +23,20 @@ test-unit:
 
 test-top:
 	bash dv/scripts/run_top.sh
+
+COVERAGE_ENV = COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE)
+
+coverage:
+	$(COVERAGE_ENV) bash scripts/coverage.sh all
+
+coverage-unit:
+	bash scripts/coverage.sh unit
+
+coverage-top:
+	bash scripts/coverage.sh top
+
+coverage-report:
+	$(COVERAGE_ENV) bash scripts/coverage.sh report
 
 mutants:
 	bash scripts/mutants.sh

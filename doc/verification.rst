@@ -24,6 +24,8 @@ Block                   Role
                         store queue releases and the ``tohost`` word
 ``ysmt_tb_compare``     Compares each retire slot with the reference commit log
 ``ysmt_tlm``            Transaction-level reference model of the engine
+``ysmt_tb_cover``       Cover points of the test plan, from the ports and a few internal
+                        signals of dispatch, recovery and the issue queues
 ======================  ==================================================================
 
 The top level drives the clock (320 MHz) and the reset, performs an APB read of
@@ -1089,8 +1091,220 @@ Reduced runs), and no such run has been finished. The RTL of that size passes
 ``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``
 (``dv/scripts/run_top.sh`` with the two defines in ``YSMT_VERILATOR_ARGS``).
 
-Cover points
-------------
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and the top-level tests as
+``make test`` does, on models that Verilator builds with line and branch
+coverage of the RTL and with the cover points of the testbench
+(``--coverage-line --coverage-user``). Its test verdicts are those of
+``make test``, with the same known failures, so the suites need not run twice.
+Each run writes its own data file into ``build/coverage/data``. The data files
+are then merged with ``verilator_coverage`` into ``build/coverage/merged.dat``,
+the lcov file ``merged.info`` and annotated sources in
+``build/coverage/annotated``, and ``dv/coverage/report.py`` writes
+``build/coverage/report.txt``. The report holds the table of units, the cover
+points with their counts, and every line of the RTL with a line or branch point
+that was not hit.
+
+The two suites can also run apart, for example side by side in CI, followed by
+the report::
+
+   make coverage-unit
+   make coverage-top
+   make coverage-report
+
+The build scripts take the coverage build from ``YSMT_COVERAGE=1``, which
+``scripts/coverage.sh`` sets. The top-level testbench is then built into
+``build/coverage/top``, so a plain build in ``build/top`` is never mistaken for
+an instrumented one.
+
+=======================  =========================================================
+Variable                 Meaning
+=======================  =========================================================
+``COVERAGE_MIN``         Target of the line and of the branch total, in percent (90)
+``COVERAGE_ENFORCE``     ``0`` prints the verdict of the target without failing on
+                         it (1)
+=======================  =========================================================
+
+A line point of Verilator is a block of statements, such as an ``always`` body,
+an ``if`` or ``else`` arm or a ``case`` item, and it is reported at its first
+line. The branch points are the two arms of every ``if`` and conditional
+operator that ``verilator_coverage`` writes into the lcov file. The target is
+90% of the line points and 90% of the branch points of ``rtl/``, each counted
+on its own over the whole RTL. The testbenches are left out by
+``dv/coverage/coverage.vlt``. The target fails when either total is below 90%.
+It also fails when a test fails, when a run leaves no data file, when a line of
+the data cannot be parsed and when a cover point is not reached by its test.
+
+``dv/coverage/exclusions.txt`` lists the lines that are left out, one per line
+with the text that must stand on that line and the reason. The report fails
+when the text no longer matches, so an edit of the RTL cannot move an exclusion
+to another line. A line is only excluded when a correct design can never reach
+it, such as code that computes a flag for an assertion. A line that no test
+reaches needs a test instead.
+
+The cover points of the test plan are cover properties of ``ysmt_tb_cover``,
+which the top level instantiates. They observe the engine ports and, where the
+event is internal, the dispatch unit, the recovery unit and the IQ1 select
+through hierarchical references. The share cover points follow the counters of
+the share block. ``dv/coverage/cover_points.txt`` names the test that must
+reach each point, and the report prints every count, the number of tests that
+reached it, and the count in the named test.
+
+.. table:: Cover points
+
+   ========================================  ====================================================
+   Cover point                               Event
+   ========================================  ====================================================
+   ``mispredict_r1_r2``                      A mispredict taken while R1 and R2 both hold a group
+                                             of the branch's thread
+   ``mispredict_no_checkpoint_walker_idle``  A mispredict on a branch without a checkpoint, no
+                                             walk pending
+   ``mispredict_no_checkpoint_walker_busy``  The same with a walk pending
+   ``full_flush_after_store_commit``         A full flush of a thread one cycle after a store of
+                                             that thread retired
+   ``completion_and_flush``                  A completion in the cycle in which a flush kills it
+   ``load_status_killed``                    A load status for a load that a flush killed since
+                                             its issue
+   ``commit_and_mispredict``                 A retirement and a mispredict taken of one thread in
+                                             one cycle
+   ``mispredict_older_second``               A mispredict taken on a branch older than the last
+                                             mispredict of its thread, within 64 cycles and with
+                                             no full flush between them
+   ``cut_rob``, ``cut_int_regs``,            The R1 group cut at its first left-out micro-op by
+   ``cut_fp_regs``, ``cut_store_credits``,   the reorder buffer allowance, the integer and FP
+   ``cut_iq0``, ``cut_iq1``, ``cut_mq``,     register allowances, the store credits, each issue
+   ``cut_fq``, ``cut_second_branch``,        queue, a second branch and a serializing micro-op
+   ``cut_serialize``
+   ``int_regs_at_cap``, ``fp_regs_at_cap``   A thread at its cap of integer or FP registers
+   ``int_pool_full``                         The integer registers in flight, summed from
+                                             ``status_o``, equal to the pool
+   ``divide_beside_multiply``                A divide selected at IQ1 while a multiply is on the
+                                             MDU issue port
+   ``redirect_mispredict``, ``_trap``,       Each redirect kind
+   ``_refetch``, ``_stop``, ``_resume``
+   ``reset_full_pipeline``                   A reset while R1, R2, an issue port and the reorder
+                                             buffer hold micro-ops
+   ``share_lent_wake``,                      The share block's cover points
+   ``share_double_flush_last_reg``,
+   ``share_checkpoint_exhaustion``,
+   ``share_miss_throttle``,
+   ``share_above_lowered_cap``
+   ========================================  ====================================================
+
+Coverage figures
+~~~~~~~~~~~~~~~~
+
+The last run of the coverage build passed every unit testbench and 101 of the
+103 top-level tests, with the two known failures of the share block. It ran as
+``bash scripts/coverage.sh unit`` and ``bash scripts/coverage.sh top`` with
+``YSMT_JOBS=3`` on a machine shared with other builds, followed by
+``make coverage-report``. Lines reached 99.7% and branches 99.5%, so the target
+is met, and no unit is below 90%.
+
+.. table:: Line and branch coverage of the RTL (``make coverage``)
+
+   ===========================  ===================  ===================  ========
+   Unit                         Lines                Branches             Excluded
+   ===========================  ===================  ===================  ========
+   ``ysmt_busy_table.sv``       31/31 (100.0%)       38/38 (100.0%)       0
+   ``ysmt_checkpoint.sv``       35/36 (97.2%)        40/41 (97.6%)        0
+   ``ysmt_commit_recovery.sv``  12/12 (100.0%)       12/12 (100.0%)       2
+   ``ysmt_dispatch.sv``         297/298 (99.7%)      336/337 (99.7%)      0
+   ``ysmt_engine.sv``           18/18 (100.0%)       2/2 (100.0%)         0
+   ``ysmt_free_list.sv``        119/119 (100.0%)     140/140 (100.0%)     7
+   ``ysmt_issue_queue.sv``      263/263 (100.0%)     296/296 (100.0%)     0
+   ``ysmt_issue_stage.sv``      25/25 (100.0%)       32/32 (100.0%)       0
+   ``ysmt_map_table.sv``        31/31 (100.0%)       44/44 (100.0%)       0
+   ``ysmt_partition.sv``        181/181 (100.0%)     210/212 (99.1%)      0
+   ``ysmt_pkg.sv``              -                    -                    0
+   ``ysmt_ram_1r1w.sv``         6/6 (100.0%)         8/8 (100.0%)         0
+   ``ysmt_recovery.sv``         275/275 (100.0%)     305/305 (100.0%)     10
+   ``ysmt_regs.sv``             105/106 (99.1%)      123/124 (99.2%)      0
+   ``ysmt_rename.sv``           200/200 (100.0%)     227/227 (100.0%)     0
+   ``ysmt_rename_dispatch.sv``  26/26 (100.0%)       31/31 (100.0%)       0
+   ``ysmt_replay.sv``           98/99 (99.0%)        111/114 (97.4%)      0
+   ``ysmt_retire.sv``           93/93 (100.0%)       110/110 (100.0%)     0
+   ``ysmt_rob.sv``              292/292 (100.0%)     322/322 (100.0%)     5
+   ``ysmt_rob_commit.sv``       146/147 (99.3%)      172/175 (98.3%)      0
+   ``ysmt_schedule.sv``         7/7 (100.0%)         7/7 (100.0%)         0
+   ``ysmt_select.sv``           28/28 (100.0%)       31/31 (100.0%)       0
+   ``ysmt_wakeup.sv``           57/59 (96.6%)        60/62 (96.8%)        0
+   Total                        2345/2352 (99.7%)    2657/2670 (99.5%)
+   ===========================  ===================  ===================  ========
+
+The lines not hit are the ``default`` arms of ``uop_port`` in
+``ysmt_dispatch.sv`` and of the address decode in ``ysmt_regs.sv``, the
+saturation of the replay counters in ``ysmt_replay.sv`` and of the pass counter
+in ``ysmt_rob_commit.sv``, the clamp of the commit room in
+``ysmt_rob_commit.sv``, one arm each of the register allowances in
+``ysmt_partition.sv`` and two flush arms of the delay lines in
+``ysmt_wakeup.sv``. The ``AllCheckpointsUsed`` cover property of
+``ysmt_checkpoint.sv`` is written as a line by ``verilator_coverage`` and was
+not reached either. None of these lines is excluded, none was examined for
+reachability, and no test was added for them.
+
+.. table:: Cover point counts (``make coverage``)
+
+   ========================================  =======  =====  ==================================  ======
+   Cover point                               Count    Tests  Named test                          In it
+   ========================================  =======  =====  ==================================  ======
+   ``commit_and_mispredict``                   10743     90  ``mispredict_long_run``                 89
+   ``completion_and_flush``                        0      0  ``data_loops_mispredict``                0
+   ``cut_fp_regs``                               334     13  ``share_small_caps_mt4``                39
+   ``cut_fq``                                   8708    103  ``mt_eligibility_fq``                 3296
+   ``cut_int_regs``                            13648     27  ``last_free_registers``                  4
+   ``cut_iq0``                                 11643     81  ``share_small_caps_mt4``               154
+   ``cut_iq1``                                  1306     27  ``div_behind_mul``                      47
+   ``cut_mq``                                   2596     43  ``share_small_caps_mt4``               132
+   ``cut_rob``                                    87      5  ``share_small_caps_mt4``                60
+   ``cut_second_branch``                       18242     55  ``checkpoint_exhaustion``              321
+   ``cut_serialize``                            8305    103  ``serial_commit_wait_dynamic``        1606
+   ``cut_store_credits``                          32      4  ``store_stream_credits``                17
+   ``divide_beside_multiply``                    677     47  ``mt4_muldiv``                          14
+   ``fp_regs_at_cap``                           6802     13  ``share_small_caps_mt4``               152
+   ``full_flush_after_store_commit``             289      4  ``store_then_full_flush``                5
+   ``int_pool_full``                           16321      6  ``share_double_flush_refetch``         752
+   ``int_regs_at_cap``                         84257     28  ``share_double_flush_refetch``       13822
+   ``load_status_killed``                       5783     71  ``replay_killed_status``                 4
+   ``mispredict_no_checkpoint_walker_busy``        0      0  ``mt4_walker_shared``                    0
+   ``mispredict_no_checkpoint_walker_idle``       18      5  ``head_mispredict_nocp``                 4
+   ``mispredict_older_second``                   170     33  ``mispredict_long_run_s12``             32
+   ``mispredict_r1_r2``                         3536     70  ``back_to_back_mispredict_cp``         320
+   ``redirect_mispredict``                     64573     98  ``data_loops_mispredict``              318
+   ``redirect_refetch``                          606      7  ``share_double_flush_refetch``         295
+   ``redirect_resume``                             1      1  ``mt_kill_start``                        1
+   ``redirect_stop``                               1      1  ``mt_kill_start``                        1
+   ``redirect_trap``                             191      8  ``traps``                                6
+   ``reset_full_pipeline``                         4      4  ``reset_mid_traffic``                    1
+   ``share_above_lowered_cap``                  5962     23  ``share_limits_applied``               285
+   ``share_checkpoint_exhaustion``                17      2  ``share_checkpoint_exhaustion``         16
+   ``share_double_flush_last_reg``                 9      2  ``share_double_flush_refetch``           4
+   ``share_lent_wake``                             1      1  ``share_lent_wake``                      1
+   ``share_miss_throttle``                     82015     25  ``fairness_missing_dynamic``         19662
+   ========================================  =======  =====  ==================================  ======
+
+Two cover points were not reached, so the run fails. A completion in the
+cycle of the flush that kills it (``completion_and_flush``) is never presented,
+because the execution model drops the completion of a micro-op that the flush
+of the same cycle kills. A mispredict on a branch without a checkpoint while
+another walk is pending (``mispredict_no_checkpoint_walker_busy``) was not seen
+in any test, ``mt4_walker_shared`` included, and why was not found yet.
+
+The cost of the instrumentation was measured on the reorder buffer test, whose
+nine runs took 60.2 s of CPU time instrumented and 54.0 s plain, 11% more, as
+the simulation reports of ``bash dv/unit/rob/run.sh`` give them with and
+without ``YSMT_COVERAGE=1``. The 103 instrumented top-level tests took 178 s
+of simulation CPU time together, so the build of the testbench dominates that
+suite. Wall-clock times of the suites could not be
+compared on this machine, because the load of other builds (a load average of
+20 to 70 on eight cores) stretched the instrumented build of the top-level
+testbench to more than an hour. The wall-clock cost is to be measured on an
+idle machine.
+
+Walker and store cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reference model counts these cover points from the ports, and a test that
 names one in ``+tlm_cover`` fails when it is never reached. A name it does not
@@ -1147,21 +1361,6 @@ In every moved walk-back of these runs D was zero, or one where a head event
 dropped a restore of the same thread in the walk-back, which is the pause the
 interface chapter gives.
 
-These events are to be collected once coverage runs. Most of them can be
-counted from the ports by the reference model.
-
-* A mispredict taken while the same thread has a group in R1 and in R2.
-* A mispredict on a branch without a checkpoint, with the walker idle and busy.
-* A completion and a flush of the same micro-op in one cycle.
-* A load status for a killed load.
-* Commit and mispredict of one thread in one cycle.
-* Two mispredicts of one thread in flight, the older resolving second.
-* A group cut by each limit: free registers of each class, reorder buffer, each
-  issue queue, store queue credits, a second branch and a serializing micro-op.
-* The thread's destination registers in flight at its cap, and the pool total at
-  the size of the pool.
-* A divide selected while a multiply is presented in the same cycle.
-* Each redirect kind, and a reset with micro-ops in every pipeline stage.
 
 What is not covered yet
 -----------------------

@@ -37,7 +37,7 @@ build() {
   local name=$1
   # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT $YSMT_COVERAGE_FLAGS \
     -Irtl ${defines[$name]} --top-module tb_rename -Mdir "$out/$name" -o sim "${files[@]}" \
     >"$out/$name.build.log" 2>&1
 }
@@ -58,8 +58,10 @@ for name in "${configs[@]}"; do
     continue
   fi
   echo "rename: running $name${only[$name]:+ with $name tests ${only[$name]}}"
-  "$out/$name/sim" +verilator+rand+reset+2 ${only[$name]:+"+only=${only[$name]}"} | tee "$out/$name.log"
-  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log"; then
+  "$out/$name/sim" +verilator+rand+reset+2 ${only[$name]:+"+only=${only[$name]}"} \
+    $(coverage_file "unit_rename_$name") | tee "$out/$name.log"
+  if [ "${PIPESTATUS[0]}" -ne 0 ] || ! grep -q '^[0-9]* passed, 0 failed$' "$out/$name.log" ||
+    ! coverage_written "unit_rename_$name"; then
     echo "rename: $name FAILED"
     status=1
   fi
