@@ -105,11 +105,13 @@ module ysmt_tb_exec
   int div_latency;
   int div_latency_max;
   logic [63:0] seed;
+  bit cpl_in_flush;
 
   initial begin
     if (!$value$plusargs("div_latency=%d", div_latency)) div_latency = 12;
     if (!$value$plusargs("div_latency_max=%d", div_latency_max)) div_latency_max = div_latency;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    cpl_in_flush = $test$plusargs("cpl_in_flush");
     if (div_latency < 1) div_latency = 1;
     if (div_latency_max < div_latency) div_latency_max = div_latency;
   end
@@ -319,10 +321,13 @@ module ysmt_tb_exec
   end
 
   // Completions, without those of micro-ops killed this cycle
+  // With +cpl_in_flush the registered completions of micro-ops killed in F are still
+  // presented, which the interface allows in F, so that the engine must ignore them.
   always_comb begin
     for (int unsigned port = 0; port < NumCplPorts; port++) begin
       cpl_o[port] = cpl_q[port];
-      if (cpl_q[port].valid && killed(flush_i[cpl_q[port].thread], cpl_q[port].seq)) begin
+      if (cpl_q[port].valid && killed(flush_i[cpl_q[port].thread], cpl_q[port].seq) &&
+          !cpl_in_flush) begin
         cpl_o[port] = '0;
       end
     end
