@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 
-.PHONY: all lint elab test test-unit test-top mutants model clean
+.PHONY: all lint elab test test-unit test-top mutants model formal clean
 
 MUTANTS_SET ?= all
 
@@ -27,6 +27,9 @@ mutants:
 
 model:
 	bash model/run.sh
+
+formal:
+	bash scripts/formal.sh
 
 clean:
 	rm -rf build
