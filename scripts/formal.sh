@@ -4,7 +4,8 @@
 # Usage: scripts/formal.sh [NAME...]
 #
 # Every formal/NAME.sby is one proof. Proofs run side by side in YSMT_JOBS
-# slots, each under a wall-clock limit of FORMAL_TIMEOUT seconds. Only PASS
+# slots, each under a wall-clock limit of FORMAL_TIMEOUT seconds. The table
+# gives the wall-clock time and the process time that sby reports. Only PASS
 # counts. A failed or undecided proof, a time-out, a missing tool or a status
 # line that cannot be read fails the run.
 set -uo pipefail
@@ -66,7 +67,7 @@ describe() {
 
 # Run one proof and write its result line
 run_one() {
-  local name=$1 file=formal/$1.sby dir=$out/$1 start status rc verdict
+  local name=$1 file=formal/$1.sby dir=$out/$1 start status rc verdict cpu
   start=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$out"
@@ -81,7 +82,8 @@ run_one() {
     verdict=$(echo "$status" | sed -E 's/DONE \(([A-Z]+),.*/\1/')
     [ "$verdict" = PASS ] && [ $rc -ne 0 ] && verdict=ERROR
   fi
-  echo "$verdict $(($(date +%s) - start))" >"$out/$name.result"
+  cpu=$(grep -Eo 'Elapsed process time .*\(([0-9]+)\)' "$out/$name.log" | grep -Eo '[0-9]+\)$' | tr -d ')')
+  echo "$verdict $(($(date +%s) - start)) ${cpu:-?}" >"$out/$name.result"
 }
 
 # Start the proofs, at most YSMT_JOBS at a time
@@ -106,12 +108,12 @@ wait
 
 # Report every proof in list order
 failed=0
-printf '%-32s %-34s %-8s %s\n' proof mode status time
+printf '%-28s %-32s %-8s %-8s %s\n' proof mode status time cpu
 for name in "${names[@]}"; do
   mode=missing
   [ -f "formal/$name.sby" ] && mode=$(describe "formal/$name.sby")
-  read -r verdict seconds <"$out/$name.result" 2>/dev/null || verdict=NORESULT
-  printf '%-32s %-34s %-8s %s s\n' "$name" "$mode" "$verdict" "${seconds:-0}"
+  read -r verdict seconds cpu <"$out/$name.result" 2>/dev/null || verdict=NORESULT
+  printf '%-28s %-32s %-8s %-8s %s\n' "$name" "$mode" "$verdict" "${seconds:-0} s" "${cpu:-?} s"
   if [ "$verdict" != PASS ]; then
     failed=$((failed + 1))
     [ -f "$out/$name.log" ] && tail -n 5 "$out/$name.log" | sed 's/^/  /'
