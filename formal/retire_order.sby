@@ -1,0 +1,31 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D YSMT_FORMAL -D YSMT_PROVE_RETIRE -D YSMT_NUM_THREADS=2 -D YSMT_INT_SPARE=8 -D YSMT_FP_SPARE=8 ysmt_pkg.sv ysmt_ram_1r1w.sv ysmt_free_list.sv ysmt_busy_table.sv ysmt_map_table.sv ysmt_checkpoint.sv ysmt_partition.sv ysmt_dispatch.sv ysmt_rename.sv ysmt_rename_dispatch.sv ysmt_rob.sv ysmt_rob_commit.sv ysmt_recovery.sv ysmt_retire.sv ysmt_commit_recovery.sv ysmt_props_regs.sv ysmt_props_retire.sv ysmt_core_formal.sv --top ysmt_core_formal
+prep -top ysmt_core_formal
+
+[files]
+../rtl/ysmt_pkg.sv
+../rtl/ysmt_assert.svh
+../rtl/ysmt_ram_1r1w.sv
+../rtl/ysmt_free_list.sv
+../rtl/ysmt_busy_table.sv
+../rtl/ysmt_map_table.sv
+../rtl/ysmt_checkpoint.sv
+../rtl/ysmt_partition.sv
+../rtl/ysmt_dispatch.sv
+../rtl/ysmt_rename.sv
+../rtl/ysmt_rename_dispatch.sv
+../rtl/ysmt_rob.sv
+../rtl/ysmt_rob_commit.sv
+../rtl/ysmt_recovery.sv
+../rtl/ysmt_retire.sv
+../rtl/ysmt_commit_recovery.sv
+../dv/props/ysmt_props_regs.sv
+../dv/props/ysmt_props_retire.sv
+ysmt_core_formal.sv
