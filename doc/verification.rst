@@ -854,6 +854,173 @@ average above 20), one row took 180 s to 260 s against the reorder buffer test
 and 660 s to 810 s against the rename cluster test, most of it in the
 Verilator builds of the testbench.
 
+Formal checks
+-------------
+
+SymbiYosys proves the register and retire invariants on the two-thread build
+with eight spare registers per class (``YSMT_NUM_THREADS=2``,
+``YSMT_INT_SPARE=8``, ``YSMT_FP_SPARE=8``), which has 71 integer and 72 FP
+physical registers. No other size is reduced. You run every proof with::
+
+   make formal
+
+``scripts/formal.sh`` runs each ``formal/NAME.sby`` with ``sby`` as one proof,
+``YSMT_JOBS`` of them at a time and each under ``nice -n 5``, and
+``FORMAL_TIMEOUT`` sets the wall-clock limit of one proof in seconds (300).
+Named proofs can be run alone, for example ``bash scripts/formal.sh
+free_list_int``. The script prints one line per proof with its name, its mode
+(``bmc depth N``, ``prove by induction depth N`` or ``prove by pdr``), its
+status, its wall-clock time and the process time that ``sby`` reports, and it
+exits non-zero unless every proof reports ``PASS``. A failed or undecided
+proof, a time-out, a missing tool or file and a log without a final status all
+fail the target. The logs are in ``build/formal/NAME.log`` and the work folders
+in ``build/formal/NAME``.
+
+The Yosys front end (``read_slang``) takes immediate assertions, so each
+property is computed in a checker module of ``dv/props`` and asserted there.
+Built with ``YSMT_FORMAL`` the checker holds an immediate assertion. Without it
+the same checker holds a concurrent assertion, its twin, which
+``dv/props/ysmt_props_bind.sv`` binds into the engine. ``dv/scripts/run_top.sh``
+compiles every file of ``dv/props/ysmt_props.f``, so the twins run in every
+top-level test, at the full size.
+
+.. table:: Formal proofs
+
+   ==================  ============================  ======================  ======
+   Proof               Scope                         Mode                    Status
+   ==================  ============================  ======================  ======
+   ``free_list_int``   ``ysmt_free_list``, integer   k-induction, depth 2    PASS
+   ``free_list_fp``    ``ysmt_free_list``, FP        k-induction, depth 2    PASS
+   ``regs_partition``  Rename and commit clusters,   Bounded, depth 10       Open
+                       both register classes
+   ``retire_order``    Rename and commit clusters    Bounded, depth 10       Open
+   ==================  ============================  ======================  ======
+
+.. table:: Properties and their twins
+
+   ============================================  ============================  ==========================
+   Property                                      Checker in ``dv/props``       Concurrent twin
+   ============================================  ============================  ==========================
+   The free list hands out a register only       ``ysmt_props_free_list``,     ``HandOutOnce``
+   when it is free, and once                     bound into both free lists
+   The free list loses and duplicates nothing    ``ysmt_props_free_list``      ``NoneLost``
+   Every physical register is in exactly one     ``ysmt_props_regs``, one      ``RegisterPartition``
+   place                                         per class in the engine
+   Each thread retires in order, without gaps    ``ysmt_props_retire``, in     ``RetireInOrder``
+                                                 the engine
+   ============================================  ============================  ==========================
+
+Free list
+~~~~~~~~~
+
+``free_list_int`` and ``free_list_fp`` prove two properties of the free list
+for every reachable state, by k-induction with the ``bitwuzla`` solver. The
+checker ``ysmt_props_free_list`` keeps the expected free set from the
+registers handed out and the registers freed alone. Every register handed out
+must be in that set and must differ from the others of its cycle
+(``HandOutOnce``), and the free set of the list (its vector and its candidate
+buffer) must equal it in every cycle (``NoneLost``). The harness
+``formal/ysmt_free_list_formal.sv`` also asserts that the buffer count is at
+most eight and that the buffered registers are distinct, inside the pool and
+not in the vector, which makes the induction close at depth 2.
+
+The inputs of the list are free, with the rules that rename keeps at its
+ports: no more registers are taken than ``cand_count_o`` offers, a released
+register lies in the pool above the pinned register, the releases of one cycle
+are distinct, a released or restored register is never free already, no
+register is both released and restored in one cycle, and a restore names one
+of the 24 checkpoints. The allocation masks are driven freely.
+
+Rename and commit clusters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``regs_partition`` and ``retire_order`` check ``ysmt_rename_dispatch`` and
+``ysmt_commit_recovery`` connected as in the engine, in
+``formal/ysmt_core_formal.sv``, from reset to the stated depth. The reset is
+applied in the first cycle only. The harness stands in for the rest of the
+engine as follows:
+
+* Front end: any thread may present a group of one to four micro-ops in any
+  cycle, with any classes, registers, branch, serializing, WFI and exception
+  flags. A WFI is also serializing, ``branch`` is set exactly for
+  ``UopBranch``, and pc, instruction, predicted next pc and cause are zero.
+* Execution: a completion may arrive on any port in any cycle for an entry
+  that is live in its thread's window and not yet complete, at most once per
+  entry in a cycle. A mispredict comes only on ALU/BR for a branch, a refetch
+  only on LD or STA, and exceptions on any port.
+* Scheduler: the issue queues always report their full size free, no wakeup
+  bus and no load status is driven, and no store leaves the store queue.
+* Registers: dynamic mode with the reset shares. Interrupts and the park,
+  wake, kill and start controls are free inputs in every cycle.
+
+From the timing tables of the interface, the first group of a thread can be
+taken in cycle 2 and dispatched at the end of cycle 3, a mispredict flush with
+its restore comes no earlier than cycle 5, the first walk-back step in cycle 7,
+the first commit release in cycle 6, the first retire slot in cycle 8 and the
+first flush of a head event in cycle 8. Depth 10 therefore reaches renames,
+commits, restores, walk-back steps, kills and parks, but not a second group
+after a walked-back full flush.
+
+``regs_partition`` counts the places of every physical register of each
+class in every cycle. A register is in exactly one place:
+
+* free in the free list (vector or candidate buffer), or the pinned integer
+  register 0;
+* mapped in a thread's map table, where a thread whose map is written from a
+  checkpoint at the end of the cycle counts with the snapshot being written;
+* the destination of a micro-op of the group in R2;
+* awaiting release, as the old register of a reorder buffer entry inside its
+  thread's window, which ends at the walk pointer while a walk-back is pending,
+  of a walk-back step on ``walk_o``, or of a commit release on
+  ``commit_release_o``.
+
+The proof reads the first ten rows of the reorder buffer, which is every row
+that ten cycles can allocate, and also asserts that no later row is owned.
+
+``retire_order`` keeps per thread the sequence number that its next retired
+micro-op must have, starting from 0 after reset. Every retire group must start
+at that number, and the number then moves past the slots that retired an
+instruction. A trap slot carries the number of the trapping micro-op, and the
+micro-op that follows the flush takes that number again, so a trap slot does
+not move it. The sequence number of a group is read from the register read
+stage of ``ysmt_retire`` one cycle before the retire port. A flush leaves no
+gap in this design, because the first micro-op after a flush takes the
+boundary and every flush boundary is at or past the head, so the check allows
+none.
+
+Run times
+~~~~~~~~~
+
+The figures below were taken with ``bash scripts/formal.sh`` on an eight-core
+machine shared with other builds and layout runs, at a load average of 40 to
+60, so the wall-clock times are several times those of an idle machine. The
+process time is the CPU time of the proof as ``sby`` reports it.
+
+==================  ===========  ============  ===================================
+Proof               Wall clock   Process time  Result
+==================  ===========  ============  ===================================
+``free_list_int``   381 s        61 s          PASS
+``free_list_fp``    215 s        61 s          PASS
+``regs_partition``  over 1,500   not reported  Time-out in the Yosys front end
+``retire_order``    over 1,500   not reported  Time-out, see below
+==================  ===========  ============  ===================================
+
+The two cluster proofs are therefore open. They fail ``make formal`` until they
+finish within ``FORMAL_TIMEOUT``. A run of ``retire_order`` at depth 12 checked
+steps 0 to 10 without a failure before its 900 s limit stopped it.
+``free_list_int`` passed at depth 2 with ``bitwuzla``, and the same proof with
+``yices`` at depth 3 or depth 1 and with ``abc pdr`` did not finish within
+300 s to 400 s, so the engine and depth of the two free-list proofs are chosen
+for their run time.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cluster proofs are bounded at depth 10 and do not cover the issue queues,
+wakeups, load status, replay or the share registers. The checkpoint snapshots
+are checked only when a restore writes them back. The full-size build is
+checked only by the twins in the top-level tests.
+
 Cover points
 ------------
 

@@ -173,6 +173,7 @@ else
     ls dv/tb/*_pkg.sv 2>/dev/null
     ls dv/tb/*.sv | grep -v '_pkg\.sv$'
   )
+  tb_files="$tb_files $(grep -E '\.sv$' dv/props/ysmt_props.f)"
   sources="$FILELIST $(grep -E '\.sv$' "$FILELIST") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null)"
   binary=$OBJ/Vysmt_tb_top
   stale=0
