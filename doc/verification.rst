@@ -999,8 +999,8 @@ process time is the CPU time of the proof as ``sby`` reports it.
 ==================  ===========  ============  ===================================
 Proof               Wall clock   Process time  Result
 ==================  ===========  ============  ===================================
-``free_list_int``   381 s        61 s          PASS
-``free_list_fp``    215 s        61 s          PASS
+``free_list_int``   609 s        68 s          PASS
+``free_list_fp``    579 s        65 s          PASS
 ``regs_partition``  over 1,500   not reported  Time-out in the Yosys front end
 ``retire_order``    over 1,500   not reported  Time-out, see below
 ==================  ===========  ============  ===================================
