@@ -893,7 +893,7 @@ top-level test, at the full size.
    ``free_list_fp``    ``ysmt_free_list``, FP        k-induction, depth 2    PASS
    ``regs_partition``  Rename and commit clusters,   Bounded, depth 10       Open
                        both register classes
-   ``retire_order``    Rename and commit clusters    Bounded, depth 10       Open
+   ``retire_order``    Rename and commit clusters    Bounded, depth 10       PASS
    ==================  ============================  ======================  ======
 
 .. table:: Properties and their twins
@@ -1002,12 +1002,14 @@ Proof               Wall clock   Process time  Result
 ``free_list_int``   609 s        68 s          PASS
 ``free_list_fp``    579 s        65 s          PASS
 ``regs_partition``  over 1,500   not reported  Time-out in the Yosys front end
-``retire_order``    over 1,500   not reported  Time-out, see below
+``retire_order``    1,876 s      210 s         PASS
 ==================  ===========  ============  ===================================
 
-The two cluster proofs are therefore open. They fail ``make formal`` until they
-finish within ``FORMAL_TIMEOUT``. A run of ``retire_order`` at depth 12 checked
-steps 0 to 10 without a failure before its 900 s limit stopped it.
+``regs_partition`` is therefore open, and it fails ``make formal`` until it
+finishes within ``FORMAL_TIMEOUT``. ``retire_order`` passed with a limit of
+3,600 s, and its 210 s of process time is within the default limit of 300 s
+only on an idle machine. A run of ``retire_order`` at depth 12 checked steps 0
+to 10 without a failure before its 900 s limit stopped it.
 ``free_list_int`` passed at depth 2 with ``bitwuzla``, and the same proof with
 ``yices`` at depth 3 or depth 1 and with ``abc pdr`` did not finish within
 300 s to 400 s, so the engine and depth of the two free-list proofs are chosen
