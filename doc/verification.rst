@@ -1001,12 +1001,16 @@ Proof               Wall clock   Process time  Result
 ==================  ===========  ============  ===================================
 ``free_list_int``   609 s        68 s          PASS
 ``free_list_fp``    579 s        65 s          PASS
-``regs_partition``  over 1,500   not reported  Time-out in the Yosys front end
+``regs_partition``  over 2,700   not reported  Open, steps 0 to 3 passed
 ``retire_order``    1,876 s      210 s         PASS
 ==================  ===========  ============  ===================================
 
 ``regs_partition`` is therefore open, and it fails ``make formal`` until it
-finishes within ``FORMAL_TIMEOUT``. ``retire_order`` passed with a limit of
+finishes within ``FORMAL_TIMEOUT``. With a limit of 1,500 s it did not leave
+the Yosys front end. With a limit of 3,600 s the front end took about 30
+minutes, the assertions of steps 0 to 3 passed, and step 4, the first with a
+dispatched group in the reorder buffer, was still undecided after 13 minutes of
+solver time. ``retire_order`` passed with a limit of
 3,600 s, and its 210 s of process time is within the default limit of 300 s
 only on an idle machine. A run of ``retire_order`` at depth 12 checked steps 0
 to 10 without a failure before its 900 s limit stopped it.
@@ -1014,6 +1018,14 @@ to 10 without a failure before its 900 s limit stopped it.
 ``yices`` at depth 3 or depth 1 and with ``abc pdr`` did not finish within
 300 s to 400 s, so the engine and depth of the two free-list proofs are chosen
 for their run time.
+
+With the twins bound, these top-level tests passed with ``bash
+dv/scripts/run_top.sh`` in the full build: ``traps_mispredict``,
+``back_to_back_mispredict_cp``, ``back_to_back_mispredict_nocp``,
+``double_write_mispredict_slot2``, ``checkpoint_exhaustion``,
+``mt4_traps_walker``, ``mt_kill_start``, ``mt_park_wake``,
+``reset_mid_mispredicts`` and ``last_free_registers``. The other tests have not
+been run with the twins yet.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
