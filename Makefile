@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 
 .PHONY: all lint elab test test-unit test-top coverage coverage-unit coverage-top coverage-report \
-	mutants model clean
+	mutants model formal clean
 
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
@@ -43,6 +43,9 @@ mutants:
 
 model:
 	bash model/run.sh
+
+formal:
+	bash scripts/formal.sh
 
 clean:
 	rm -rf build

@@ -187,6 +187,7 @@ else
     ls dv/tb/*_pkg.sv 2>/dev/null
     ls dv/tb/*.sv | grep -v '_pkg\.sv$'
   )
+  tb_files="$tb_files $(grep -E '\.sv$' dv/props/ysmt_props.f)"
   sources="$FILELIST $(grep -E '\.s?v$' "$FILELIST") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null)"
   [ "$YSMT_COVERAGE" = 1 ] && sources="$sources dv/coverage/coverage.vlt"
   binary=$OBJ/Vysmt_tb_top
