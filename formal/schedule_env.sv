@@ -210,7 +210,6 @@ module schedule_env
       && load_status_i.seq == u_replay.record_q[LastRecord].seq
       && load_status_i.status inside {LoadHit, LoadMiss, LoadConflict}));
 
-
   // Helper invariants for the induction proofs
   for (genvar entry = 0; entry < Entries; entry++) begin : gen_entry
     thread_t thread;
