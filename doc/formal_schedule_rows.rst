@@ -57,7 +57,7 @@ part of these proofs.
                              and a ready source without that bit stays ready.
                              The issue registers drop exactly the micro-ops
                              whose entry carries the bit
-   ``issue_queue_conserve``  A dispatched micro-op is written into exactly one   17 s        ``WrittenOnce``,
+   ``issue_queue_conserve``  A dispatched micro-op is written into exactly one   19 s        ``WrittenOnce``,
                              entry and keeps it with its name. It is presented               ``StaysInPlace``,
                              with its own name and at most once until it is                  ``PresentedAsItself``,
                              sent back to waiting, and it leaves only when                   ``PresentedOnce``,
@@ -77,7 +77,7 @@ part of these proofs.
    ========================  ==================================================  ==========  ========================
 
 The time column gives the process time that SymbiYosys reports for each
-proof, which is the CPU time of Yosys and the solver (``make formal``, 155 s
+proof, which is the CPU time of Yosys and the solver (``make formal``, 158 s
 for the five proofs). It was measured at a load average of about 40 on eight
 cores, where the proofs took seven to eleven minutes of wall-clock time each.
 On such a load ``partition_minimum`` passes the runner's default limit of
