@@ -103,10 +103,11 @@ from, the R2 stage holds zero counts when it is empty, and the pool covers
 what every thread holds plus the unmet minimums of the threads running since
 reset.
 
-The twins are concurrent assertions in ``dv/props/ysmt_props_schedule.sv``
-and ``dv/props/ysmt_props_partition.sv``, bound into every issue queue, every
-select block, the schedule cluster and the partition of the engine, so they
-run in every top-level test. They check all entries of the full-size queues
+The twins are concurrent assertions in the checkers ``ysmt_props_issue_queue``,
+``ysmt_props_select``, ``ysmt_props_cone`` and ``ysmt_props_partition`` of
+``dv/props``. ``dv/props/ysmt_props_schedule_bind.sv`` binds the first three
+into every issue queue, every select block and the schedule cluster, and the
+partition checker carries its own bind, so they run in every top-level test. They check all entries of the full-size queues
 instead of one watched micro-op. ``CapHeld`` allows for share writes and the
 miss throttle: occupancy above a cap that held for a cycle must not grow.
 ``MinimumAllowed`` applies while the shares have not changed since reset and

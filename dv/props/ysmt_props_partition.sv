@@ -26,7 +26,7 @@ module ysmt_props_partition
 );
 
   // Queue entries and registers, the resources after the ROB
-  localparam int unsigned FirstPool = ResIq0;
+  localparam int unsigned FirstPool = int'(ResIq0);
   localparam int unsigned Pools = NumResources - FirstPool;
 
   logic signed [NumThreads-1:0][Pools-1:0][WideW-1:0] occupancy;
@@ -104,9 +104,9 @@ module ysmt_props_partition
       else $error("[%0t] thread %0d passed its cap_i of resource %0d", $time, thread, Resource);
 
       // A thread running since reset is allowed its minimum_i, up to the free registers
-      if (Resource == ResIntReg || Resource == ResFpReg) begin : gen_register
+      if (Resource == int'(ResIntReg) || Resource == int'(ResFpReg)) begin : gen_register
         count_t free_next;
-        assign free_next = (Resource == ResIntReg) ? int_free_next_i : fp_free_next_i;
+        assign free_next = (Resource == int'(ResIntReg)) ? int_free_next_i : fp_free_next_i;
         MinimumAllowed :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             settled_q && running_q[thread] && thread_state_i[thread] == ThreadRunning |=>
