@@ -27,11 +27,15 @@ module ysmt_tb_top;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [31:0] RenameAgeReset = 32'd16;
   localparam logic [11:0] AddrShareBase = 12'h200;
   localparam logic [11:0] OffsetState = 12'h004;
   localparam logic [11:0] OffsetReplayed = 12'h018;
   localparam logic [11:0] UnmappedAddresses[7] = '{
-      12'h014, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
+      12'h01C, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
   };
 
   logic                                           clk;
@@ -828,6 +832,8 @@ module ysmt_tb_top;
       expect_read(AddrMode, '0, 0, 0);
       expect_read(AddrReplayThreshold, '0, 0, 0);
       expect_read(AddrReplayDecay, '0, 0, 0);
+      expect_read(AddrVersion, VersionValue, 1, 0);
+      expect_read(AddrRenameAge, RenameAgeReset, 1, 0);
       for (int t = 0; t < NumThreads; t++) begin
         logic [11:0] base;
         base = AddrThreadBase + 12'(ThreadStride * t);
@@ -848,10 +854,12 @@ module ysmt_tb_top;
       end
       expect_write(AddrId, 32'h0, 1);
       expect_write(AddrConfig, 32'h0, 1);
+      expect_write(AddrVersion, 32'h0, 1);
       expect_write(AddrThreadBase + OffsetState, 32'h2, 1);
       expect_write(AddrThreadBase + OffsetRetired, 32'h55, 1);
       expect_read(AddrId, IdValue, 1, 0);
       expect_read(AddrConfig, config_value, 1, 0);
+      expect_read(AddrVersion, VersionValue, 1, 0);
       expect_read(AddrThreadBase + OffsetState, 32'(ThreadRunning), 1, 0);
       expect_read(AddrThreadBase + OffsetRetired, '0, 1, 0);
       for (int r = 0; r < NumResources; r++) expect_read(share_address(0, r), '0, 0, 0);

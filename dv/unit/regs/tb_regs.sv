@@ -10,6 +10,8 @@ module tb_regs;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
   localparam logic [11:0] ThreadBase = 12'h100;
   localparam logic [11:0] ThreadCtrl = 12'h00;
   localparam logic [11:0] ThreadState = 12'h04;
@@ -222,6 +224,8 @@ module tb_regs;
     read_expect(AddrMode, 32'd0, 1'b0);
     read_expect(AddrReplayThreshold, 32'd24, 1'b0);
     read_expect(AddrReplayDecay, 32'd16, 1'b0);
+    read_expect(AddrVersion, 32'h0000_0100, 1'b0);
+    read_expect(AddrRenameAge, 32'd16, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       read_expect(thread_addr(thread, ThreadStartLo), 32'd0, 1'b0);
       read_expect(thread_addr(thread, ThreadStartHi), 32'd0, 1'b0);
@@ -273,8 +277,10 @@ module tb_regs;
     apply_reset();
     write_expect(AddrId, 32'h1, 1'b1);
     write_expect(AddrConfig, 32'h1, 1'b1);
+    write_expect(AddrVersion, 32'h1, 1'b1);
     read_expect(AddrId, IdValue, 1'b0);
     read_expect(AddrConfig, config_value(), 1'b0);
+    read_expect(AddrVersion, 32'h0000_0100, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       write_expect(thread_addr(thread, ThreadState), 32'h3, 1'b1);
       write_expect(thread_addr(thread, ThreadRetired), 32'h55, 1'b1);
@@ -283,7 +289,7 @@ module tb_regs;
       read_expect(thread_addr(thread, ThreadRetired), 32'd0, 1'b0);
       read_expect(thread_addr(thread, ThreadIssued), 32'd0, 1'b0);
     end
-    unmapped = '{12'h014, 12'h0FC, 12'h002, 12'h101, 12'h11C, thread_addr(NumThreads, 12'h0)};
+    unmapped = '{12'h01C, 12'h0FC, 12'h002, 12'h101, 12'h11C, thread_addr(NumThreads, 12'h0)};
     foreach (unmapped[index]) begin
       write_expect(unmapped[index], 32'hFFFF_FFFF, 1'b1);
       read_expect(unmapped[index], 32'd0, 1'b1);
