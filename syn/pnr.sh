@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Lay out one unit with the OpenROAD flow
+set -euo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+
+unit=${PNR_UNIT:-}
+
+# Name the engine instance whose budgets the unit takes
+case "$unit" in
+  ysmt_issue_queue) instance=u_iq0 ;;
+  ysmt_free_list) instance=u_int_free_list ;;
+  ysmt_busy_table) instance=u_int_busy_table ;;
+  ysmt_partition | ysmt_rob | ysmt_rob_commit | ysmt_recovery | ysmt_replay | \
+    ysmt_checkpoint | ysmt_regs | ysmt_retire | ysmt_issue_stage | ysmt_wakeup | \
+    ysmt_dispatch | ysmt_rename | ysmt_map_table)
+    instance=u_${unit#ysmt_}
+    ;;
+  *)
+    echo "usage: PNR_UNIT=<unit> make pnr (for example PNR_UNIT=ysmt_partition)" >&2
+    exit 1
+    ;;
+esac
+
+out=$root/build/pnr/$unit
+budget=${PNR_BUDGET_SDC:-$root/build/budgets/$instance.sdc}
+
+# Check the tools and the budgets
+for tool in openroad yosys make; do
+  command -v "$tool" >/dev/null || { echo "pnr: $unit NOT RUN: $tool is not installed"; exit 1; }
+done
+[ -n "${FLOW_HOME:-}" ] || { echo "pnr: $unit NOT RUN: FLOW_HOME is not set"; exit 1; }
+if [ ! -f "$budget" ]; then
+  echo "pnr: $unit NOT RUN: no budget $budget (run syn/unit_budgets.sh on an engine run)"
+  exit 1
+fi
+rm -rf "$out"
+mkdir -p "$out"
+cp "$budget" "$out/budget.sdc"
+
+# Run the flow from RTL to the final report
+echo "pnr: $unit: flow started $(date -u '+%H:%M:%S'), budgets of $instance, folder $out"
+start=$(date +%s)
+status=0
+(
+  cd "$out"
+  export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
+    NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl"
+) >"$out/flow.log" 2>&1 || status=$?
+elapsed=$(($(date +%s) - start))
+echo "run time: $elapsed s" >"$out/run_time.txt"
+echo "pnr: $unit: flow ended after $((elapsed / 60)) min with status $status"
+
+# Check the reports
+check=0
+python3 syn/pnr_check.py "$out" "$unit" || check=$?
+[ "$status" -eq 0 ] && [ "$check" -eq 0 ]

@@ -1,0 +1,58 @@
+# Unit layout on ASAP7
+
+PNR_UNIT ?= ysmt_wakeup
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Sources and front end
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out +incdir%,$(shell cat $(PNR_ROOT)/rtl/ysmt_engine.f)))
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D YSMT_RAM_MACROS
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# Reduced sizes of the units over 40,000 cells
+# Each keeps its ports and structure with fewer entries. The reorder buffer with 8 rows
+# per bank holds its trace RAMs (8 x 160 bits) in flops, because they are under 4,096 bits.
+ifeq ($(PNR_UNIT),ysmt_rob)
+export VERILOG_DEFINES += -D YSMT_ROB_ROWS=8
+endif
+ifeq ($(PNR_UNIT),ysmt_issue_queue)
+export VERILOG_TOP_PARAMS = Entries 8
+endif
+
+# Register-file macros
+# An array over 4,096 bits is placed in these macros (checkpoint snapshots). The macro
+# libraries have one corner, which is used at both corners.
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Map adders to plain gates instead of the platform's full-adder cells
+export ADDER_MAP_FILE :=
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+# A core at 40 % use with placement density 0.55 leaves room for the wide buses of
+# the unit ports and for the buffers of timing repair.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# Timing repair
+# Hold is repaired with 10 ps of margin at every corner. The incremental repair during
+# routing is skipped, because after a far-missed clock the router can stop with DRT-9419.
+export HOLD_SLACK_MARGIN = 10
+export SKIP_INCREMENTAL_REPAIR = 1
