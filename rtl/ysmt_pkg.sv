@@ -36,7 +36,11 @@ package ysmt_pkg;
 
   // Reorder buffer
   localparam int unsigned RobBanks = 4;
+`ifdef YSMT_ROB_ROWS
+  localparam int unsigned RobRows = `YSMT_ROB_ROWS;
+`else
   localparam int unsigned RobRows = 64;
+`endif
   localparam int unsigned RobEntries = RobRows * RobBanks;
   localparam int unsigned RobRowW = $clog2(RobRows);
   localparam int unsigned RobBankW = $clog2(RobBanks);

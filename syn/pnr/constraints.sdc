@@ -3,6 +3,16 @@
 # Define the 320 MHz clock
 create_clock -name clk_i -period 3125 [get_ports clk_i]
 
+# Reference the budgets to the clock at a flop of the unit
+# The engine's clock tree is taken to reach every unit with the same delay, so a port
+# budget starts and ends at the clock edge as the unit's own flops see it. Without this
+# the clock tree of the unit would count against every input hold and output setup path.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+set clock_reference [get_pins [lindex [lsort $clock_pins] 0]]
+
 # Budget a port from its arrival or required time in the engine
 # The engine run gives, for every unit port, the earliest and latest arrival at an input
 # and the earliest and latest required time at an output. An output delay is the part of
@@ -12,8 +22,9 @@ proc unit_input_budget {port max_arrival min_arrival} {
   if {[llength $ports] == 0} {
     return
   }
-  set_input_delay -clock clk_i -max $max_arrival $ports
-  set_input_delay -clock clk_i -min $min_arrival $ports
+  set reference $::clock_reference
+  set_input_delay -clock clk_i -reference_pin $reference -max $max_arrival $ports
+  set_input_delay -clock clk_i -reference_pin $reference -min $min_arrival $ports
 }
 
 proc unit_output_budget {port max_required min_required} {
@@ -21,8 +32,10 @@ proc unit_output_budget {port max_required min_required} {
   if {[llength $ports] == 0} {
     return
   }
-  set_output_delay -clock clk_i -max [expr {3125 - $max_required}] $ports
-  set_output_delay -clock clk_i -min [expr {-$min_required}] $ports
+  set reference $::clock_reference
+  set_output_delay -clock clk_i -reference_pin $reference -max [expr {3125 - $max_required}] \
+    $ports
+  set_output_delay -clock clk_i -reference_pin $reference -min [expr {-$min_required}] $ports
 }
 
 # Read the budgets of the unit
