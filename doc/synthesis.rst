@@ -438,23 +438,125 @@ a second read port. The other payload bits are read by every issue, and a RAM
 for them would need four write ports, one per dispatch slot. The tag compares
 and the age matrix are inherent to the function.
 
-Layout plan
------------
+Layout
+------
 
-The stock OpenROAD flow takes a block whole up to 40,000 cells. The engine has
-639,755 cells in run D of ``make synth-engine``, about sixteen times that, so
-it cannot be laid out whole. The plan that the cell count implies is a layout
-unit by unit, with every unit a block of its own run from one
-config and one SDC, and the clusters and the top assembled from the finished
-blocks. The engine run keeps the hierarchy for this reason, and its unit table
-gives the size of each block.
+The engine is laid out unit by unit with the stock OpenROAD flow scripts on
+ASAP7. The engine has 639,755 cells in run D of ``make synth-engine``, about
+sixteen times what the flow takes whole, and the engine run keeps the hierarchy
+so that its unit table gives the size of each block. Every unit is a block of
+its own, run from one config (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraints.sdc``). You choose the unit with ``PNR_UNIT``:
 
-The reorder buffer, both free lists, IQ0, MQ and the map table are over 40,000
-cells on their own. These units are laid out at reduced sizes, with fewer
-threads and spare registers (the two-thread build with eight spare registers
-of ``make lint``), or split further, until their flop arrays move to RAM as
-described above. The register-file macros are placed inside the checkpoint and
-reorder-buffer blocks.
+.. code-block:: sh
+
+   make synth-engine                  # engine netlist, hierarchy kept
+   make unit-budgets                  # budget fragments in build/budgets
+   PNR_UNIT=ysmt_partition make pnr   # layout in build/pnr/ysmt_partition
+
+``make pnr`` is not part of CI. It runs the flow from RTL to the final report
+with ``NUM_CORES`` cores (4 unless set), then ``syn/pnr_check.py``, which reads
+the reports of the run folder and writes the table row to ``row.txt``.
+
+Flow settings
+~~~~~~~~~~~~~
+
+The flow reads the RTL through slang (``SYNTH_HDL_FRONTEND = slang``) with
+``SYNTH_ARGS = -noabc`` and ``YSMT_RAM_MACROS`` defined, so an array over 4,096
+bits is placed in register-file macros as in the engine run. The macros are
+given to the flow in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with a halo of
+2 um. The adder map is left empty. Timing is analysed at the slow corner (WC,
+0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The macro libraries have
+one corner, which is used at both.
+
+.. table:: Placement and repair settings of ``syn/pnr/config.mk``
+
+   ===========================  ========  ==================================================
+   Setting                      Value     Reason
+   ===========================  ========  ==================================================
+   ``CORE_UTILIZATION``         40 %      Room for the wide unit buses and repair buffers
+   ``PLACE_DENSITY``            0.55      Spreads the cells for routing
+   ``HOLD_SLACK_MARGIN``        10 ps     Hold repair margin at every corner
+   ``SKIP_INCREMENTAL_REPAIR``  1         The router can stop with DRT-9419 after a
+                                          far-missed clock
+   ===========================  ========  ==================================================
+
+Unit budgets
+~~~~~~~~~~~~
+
+The input and output delays of a unit are taken from the engine run, so a path
+that crosses units is timed with the logic of its neighbours. ``make
+unit-budgets`` runs ``syn/unit_budgets.sh``, which loads the engine netlist of
+``build/syn/engine`` into OpenSTA with the slow-corner libraries and the engine
+constraints (``syn/constraints.sdc``). For every pin of a unit instance it
+follows the net through the hierarchy to the leaf pins outside the unit:
+
+* At an input, the latest and earliest arrival at the driving pin give the
+  maximum and minimum input delay.
+* At an output, the earliest required time of the loads for setup and the
+  latest required time for hold give the maximum output delay (the period less
+  the required time) and the minimum output delay (the negated hold
+  requirement).
+
+The bits of a port are folded into one budget, the latest arrival and the
+earliest setup requirement of any bit, and one fragment per unit instance is
+written to ``build/budgets/<instance>.sdc``. The fragments are generated and are
+not committed. A port with no timed path in the engine (a constant or an
+unloaded output) is listed as a comment and left unconstrained. The SDC of the
+layout reads the fragment of its unit (IQ0 takes the budgets of ``u_iq0``, the
+free list those of the integer free list).
+
+The engine run has an ideal clock. In the layout the delays are referenced to
+the clock pin of one flop of the unit (``-reference_pin``), so that the unit's
+own clock tree does not count against its ports. This assumes that the clock
+tree of the engine reaches every unit with the same delay. The minimum delays
+come from the slow corner, and they are also used at the fast corner, where the
+neighbouring logic would be faster. The hold figures at the fast corner are
+therefore optimistic for paths that start at a unit input.
+
+Unit sizes
+~~~~~~~~~~
+
+Units under 40,000 cells in run D are laid out at full size. The reorder
+buffer, both free lists, IQ0, MQ and the map table are over 40,000 cells. A
+layout of 60,000 cells takes about 18 GB, so these units are laid out with
+fewer entries, under about 25,000 cells, and with the same ports and structure. The
+sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the top parameters
+of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``.
+
+.. table:: Sizes of the laid-out units
+
+   ========================  ==========================  ==========================================
+   Unit                      Size                        Setting
+   ========================  ==========================  ==========================================
+   ``ysmt_rob``              8 rows per bank (32         ``-D YSMT_ROB_ROWS=8``. The trace RAMs
+                             entries) of 64              (8 x 160 bits) are under 4,096 bits, so
+                                                         they are flops, not macros
+   ``ysmt_issue_queue``      IQ0 with 8 entries of 24,   ``Entries 8``
+                             with its select
+   Every other unit          Full size                   None
+   ========================  ==========================  ==========================================
+
+Pass criteria
+~~~~~~~~~~~~~
+
+A layout passes when every signal net is routed, the detailed router reports no
+DRC violation, and no setup or hold slack is negative at either corner.
+``syn/pnr_check.py`` fails on a miss, and also on a missing report or section
+and on a line it cannot parse. The corner figures come from
+``syn/pnr/corners.tcl``, which the flow runs after its final report (on the
+extracted parasitics) and which writes ``6_corners.rpt``. The cell count is
+that of the flow's synthesis, and the area is the final area of the standard
+cells and macros.
+
+.. table:: Results of ``PNR_UNIT=<unit> make pnr``
+
+   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
+   Unit                  Size       Cells    Area         WC       WC       BC       BC       DRC   Run time
+                                             (um^2)       setup    hold     setup    hold           (min)
+                                                          (ps)     (ps)     (ps)     (ps)
+   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
+   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
 
 Limits of the estimates
 -----------------------

@@ -67,6 +67,12 @@ with one clock at 320 MHz.
 | `make mutants` | One-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree (`MUTANTS_SET=ci` for the CI rows) | the CI rows |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`) | no |
+
+`make pnr` lays out units under 40,000 cells of the engine run at full size.
+The larger ones are laid out with fewer entries and the same ports: the reorder
+buffer with 8 rows per bank (32 entries of 256) and IQ0 with 8 of its 24
+entries (doc/synthesis.rst, Layout).
 
 The test command is `make lint elab test` followed by
 `make mutants MUTANTS_SET=ci`. `.ci/run` installs its packages and then runs
