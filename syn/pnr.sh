@@ -34,23 +34,29 @@ if [ ! -f "$budget" ]; then
   echo "pnr: $unit NOT RUN: no budget $budget (run syn/unit_budgets.sh on an engine run)"
   exit 1
 fi
-rm -rf "$out"
 mkdir -p "$out"
-cp "$budget" "$out/budget.sdc"
 
-# Run the flow from RTL to the final report
+# Take new budgets from the netlist check on
+# The folder is kept, so a rerun starts at the first step whose inputs changed. The
+# budgets are read when the synthesized netlist is checked (1_synth), and the Yosys
+# netlist before it does not depend on them.
+if ! cmp -s "$budget" "$out/budget.sdc"; then
+  cp "$budget" "$out/budget.sdc"
+  rm -f "$out/results/asap7/$unit/base/1_synth.odb" "$out/results/asap7/$unit/base/1_synth.sdc"
+fi
+
+# Run the flow to the final report, or to PNR_TARGET
 echo "pnr: $unit: flow started $(date -u '+%H:%M:%S'), budgets of $instance, folder $out"
-start=$(date +%s)
 status=0
 (
   cd "$out"
   export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
-    NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl"
-) >"$out/flow.log" 2>&1 || status=$?
-elapsed=$(($(date +%s) - start))
-echo "run time: $elapsed s" >"$out/run_time.txt"
-echo "pnr: $unit: flow ended after $((elapsed / 60)) min with status $status"
+    NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" \
+    ${PNR_TARGET:-}
+) >>"$out/flow.log" 2>&1 || status=$?
+echo "pnr: $unit: flow ended $(date -u '+%H:%M:%S') with status $status"
+[ -z "${PNR_TARGET:-}" ] || exit "$status"
 
 # Check the reports
 check=0

@@ -27,7 +27,6 @@ def main():
         "synth": reports / "synth_stat.txt",
         "route": logs / "5_2_route.json",
         "finish": logs / "6_report.json",
-        "time": run / "run_time.txt",
     }
     for name, path in files.items():
         if not path.is_file():
@@ -75,18 +74,34 @@ def main():
     if nets is None:
         fail(unit, "no net count in 6_corners.rpt")
 
-    match = re.match(r"run time: (\d+) s$", files["time"].read_text().strip())
-    if not match:
-        fail(unit, "unparsed run time")
-    minutes = round(int(match.group(1)) / 60)
+    # Sum the run time and take the peak memory of the flow steps
+    seconds = 0.0
+    peak_kb = 0
+    step_line = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
+                           r"Peak memory: (\d+)KB\.$")
+    steps = 0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = step_line.match(line)
+            if not match:
+                fail(unit, f"unparsed line in {log.name}: {line}")
+            hours = int(match.group(1) or 0)
+            seconds += hours * 3600 + int(match.group(2)) * 60 + float(match.group(3))
+            peak_kb = max(peak_kb, int(match.group(4)))
+            steps += 1
+    if steps == 0:
+        fail(unit, "no step times in the flow logs")
+    minutes = round(seconds / 60)
 
     # Write the row of the layout table
     figures = [unit, str(cells), f"{area:.0f}"]
     figures += [f"{slack[(corner, check)][0]:.0f}" for corner in ("WC", "BC")
                 for check in ("setup", "hold")]
-    figures += [str(drc), str(nets[1]), str(minutes)]
+    figures += [str(drc), str(nets[1]), str(minutes), str(round(peak_kb / 1048576, 1))]
     (run / "row.txt").write_text("|".join(figures) + "\n")
-    print("pnr-check: unit|cells|area um^2|WC setup|WC hold|BC setup|BC hold|DRC|unrouted|minutes")
+    print("pnr-check: unit|cells|area um^2|WC setup|WC hold|BC setup|BC hold|DRC|unrouted|minutes|peak GB")
     print("pnr-check: " + "|".join(figures))
 
     # Judge the layout
