@@ -529,8 +529,8 @@ of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``.
    ========================  ==========================  ==========================================
    Unit                      Size                        Setting
    ========================  ==========================  ==========================================
-   ``ysmt_rob``              4 rows per bank (16         ``-D YSMT_ROB_ROWS=4``. The trace RAMs
-                             entries of 256)             (4 x 160 bits) are under 4,096 bits, so
+   ``ysmt_rob``              2 rows per bank (8          ``-D YSMT_ROB_ROWS=2``. The trace RAMs
+                             entries of 256)             (2 x 160 bits) are under 4,096 bits, so
                                                          they are flops, not macros
    ``ysmt_issue_queue``      IQ0 with 8 entries of 24,   ``Entries 8``
                              with its select

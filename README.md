@@ -71,7 +71,7 @@ with one clock at 320 MHz.
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
 The larger ones are laid out with fewer entries and the same ports: the reorder
-buffer with 4 rows per bank (16 entries of 256) and IQ0 with 8 of its 24
+buffer with 2 rows per bank (8 entries of 256) and IQ0 with 8 of its 24
 entries (doc/synthesis.rst, Layout).
 
 The test command is `make lint elab test` followed by
