@@ -457,6 +457,10 @@ its own, run from one config (``syn/pnr/config.mk``) and one SDC
 ``make pnr`` is not part of CI. It runs the flow from RTL to the final report
 with ``NUM_CORES`` cores (4 unless set), then ``syn/pnr_check.py``, which reads
 the reports of the run folder and writes the table row to ``row.txt``.
+``PNR_TARGET`` stops the flow at one of its targets (for example ``synth``)
+without the check. The run folder is kept, so a rerun starts at the first step
+whose inputs changed. New budgets restart it at the check of the synthesized
+netlist, because the Yosys netlist does not depend on them.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -551,12 +555,36 @@ cells and macros.
 
 .. table:: Results of ``PNR_UNIT=<unit> make pnr``
 
-   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
-   Unit                  Size       Cells    Area         WC       WC       BC       BC       DRC   Run time
-                                             (um^2)       setup    hold     setup    hold           (min)
-                                                          (ps)     (ps)     (ps)     (ps)
-   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
-   ====================  =========  =======  ===========  =======  =======  =======  =======  ====  ==========
+   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
+   Unit                  Size           Cells     Area         WC       WC       BC       BC       DRC   Run time
+                                                  (um^2)       setup    hold     setup    hold           (min)
+                                                               (ps)     (ps)     (ps)     (ps)
+   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
+   ``ysmt_partition``    Full           20,032    Not laid
+                                                  out
+   ``ysmt_rob``          2 rows         ---       Not laid
+                                                  out
+   ``ysmt_rob_commit``   Full           2,985     Not laid
+                                                  out
+   ``ysmt_issue_queue``  IQ0, 8         20,353    Not laid
+                         entries                  out
+   ``ysmt_recovery``     Full           12,868    Not laid
+                                                  out
+   ``ysmt_replay``       Full           5,141     Not laid
+                                                  out
+   ``ysmt_checkpoint``   Full, 11       4,047     Not laid
+                         macros                   out
+   ``ysmt_wakeup``       Full           1,736     Not laid
+                                                  out
+   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
+
+The cell counts come from the synthesis step of the flow
+(``PNR_TARGET=synth PNR_UNIT=<unit> make pnr``), which maps with the flow's own
+ABC script and buffers, so they are higher than those of the engine run. No
+unit has been laid out with budgets from an engine run yet. The other units
+(the map table, the free lists, the busy tables, rename, the other queues,
+retire, the issue stage, the registers and the thread choice of
+``ysmt_dispatch``) have not been synthesized by the flow.
 
 Limits of the estimates
 -----------------------
