@@ -562,7 +562,7 @@ cells and macros.
    ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
    ``ysmt_partition``    Full           20,032    Not laid
                                                   out
-   ``ysmt_rob``          2 rows         ---       Not laid
+   ``ysmt_rob``          2 rows         19,857    Not laid
                                                   out
    ``ysmt_rob_commit``   Full           2,985     Not laid
                                                   out
