@@ -140,8 +140,9 @@ are listed in `dv/tests/known_failures.list` and below.
 - Timing at 320 MHz is met by the whole engine before placement only
   (`make synth-engine`, run D in doc/synthesis.rst): ideal clock, no wires,
   the slow corner only, hold not checked. Its worst path, 22 ps, starts at the
-  front-end group input under the assumed 625 ps input budget. The design has
-  not been laid out, and `make pnr` does not exist yet.
+  front-end group input under the assumed 625 ps input budget. No unit has
+  been laid out with budgets from an engine run yet (`make pnr`,
+  doc/synthesis.rst, Layout).
 - CI takes about 20 minutes (README table above), twice the ten minutes it aims
   at. The unit testbenches, built without optimization, and the CI mutants
   after them are the longest chain.
