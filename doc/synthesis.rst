@@ -586,6 +586,36 @@ unit has been laid out with budgets from an engine run yet. The other units
 retire, the issue stage, the registers and the thread choice of
 ``ysmt_dispatch``) have not been synthesized by the flow.
 
+Flow check with flat budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before an engine run exists, you can check the flow on a unit with the flat
+budgets of ``syn/pnr/flat_budget.sdc`` (every input arrives 625 ps after the
+clock edge and at the edge at the earliest, every output leaves 625 ps for the
+engine and has no hold requirement):
+
+.. code-block:: sh
+
+   PNR_UNIT=ysmt_wakeup PNR_BUDGET_SDC=$PWD/syn/pnr/flat_budget.sdc make pnr
+
+These budgets hide the paths that cross units, so a result is a check of the
+flow and not a figure of the unit in the engine.
+
+.. table:: Flow check of ``PNR_UNIT=<unit> PNR_BUDGET_SDC=<flat budgets> make pnr``
+
+   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
+   Unit             Cells   Area         WC       WC       BC       BC       DRC   Run time  Result
+                            (um^2)       setup    hold     setup    hold           (min)
+                                         (ps)     (ps)     (ps)     (ps)
+   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
+   ``ysmt_wakeup``  1,736   257          1391     16       1655     8        0     42        Pass
+   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
+
+Every net of the wakeup unit was routed. The run had two cores on a machine
+with a load of 20 to 60, so its run time is well above that of a quiet machine.
+The hold repair added 352 buffers after the clock tree, because the flat
+budgets let an input change at the clock edge.
+
 Limits of the estimates
 -----------------------
 
