@@ -603,18 +603,28 @@ flow and not a figure of the unit in the engine.
 
 .. table:: Flow check of ``PNR_UNIT=<unit> PNR_BUDGET_SDC=<flat budgets> make pnr``
 
-   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
-   Unit             Cells   Area         WC       WC       BC       BC       DRC   Run time  Result
-                            (um^2)       setup    hold     setup    hold           (min)
-                                         (ps)     (ps)     (ps)     (ps)
-   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
-   ``ysmt_wakeup``  1,736   257          1391     16       1655     8        0     42        Pass
-   ===============  ======  ===========  =======  =======  =======  =======  ====  ========  ======
+   ===================  ======  ======  ======  ======  ======  ======  ====  ========  ==========
+   Unit                 Cells   Area    WC      WC      BC      BC      DRC   Run time  Result
+                                (um^2)  setup   hold    setup   hold          (min)
+                                        (ps)    (ps)    (ps)    (ps)
+   ===================  ======  ======  ======  ======  ======  ======  ====  ========  ==========
+   ``ysmt_wakeup``      1,736   257     1391    16      1655    8       0     42        Pass
+   ``ysmt_checkpoint``  4,047                                                           Stopped at
+                                                                                        CTS
+   ===================  ======  ======  ======  ======  ======  ======  ====  ========  ==========
 
 Every net of the wakeup unit was routed. The run had two cores on a machine
 with a load of 20 to 60, so its run time is well above that of a quiet machine.
 The hold repair added 352 buffers after the clock tree, because the flat
 budgets let an input change at the clock edge.
+
+The checkpoint run stopped in the hold repair after the clock tree
+(RSZ-0060, the repair's buffer limit) with 48 ps of hold violation left at the
+write data of the snapshot macros, after 1,286 hold buffers. The macro
+library asks for 50 ps of hold on the write data, and with the flat budgets the
+snapshot data can leave an input at the clock edge. The engine budgets give the
+real earliest arrival of that data, so the run is to be repeated with them
+before the macro path is judged.
 
 Limits of the estimates
 -----------------------
