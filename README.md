@@ -67,6 +67,12 @@ with one clock at 320 MHz.
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`) | no |
+
+`make pnr` lays out units under 40,000 cells of the engine run at full size.
+The larger ones are laid out with fewer entries and the same ports: the reorder
+buffer with 2 rows per bank (8 entries of 256) and IQ0 with 8 of its 24
+entries (doc/synthesis.rst, Layout).
 
 The test command is `make lint elab test` followed by `make mutants`.
 `.ci/run` installs its packages and then runs these targets side by side, with
@@ -133,8 +139,9 @@ are listed in `dv/tests/known_failures.list` and below.
 - Timing at 320 MHz is met by the whole engine before placement only
   (`make synth-engine`, run D in doc/synthesis.rst): ideal clock, no wires,
   the slow corner only, hold not checked. Its worst path, 22 ps, starts at the
-  front-end group input under the assumed 625 ps input budget. The design has
-  not been laid out, and `make pnr` does not exist yet.
+  front-end group input under the assumed 625 ps input budget. No unit has
+  been laid out with budgets from an engine run yet (`make pnr`,
+  doc/synthesis.rst, Layout).
 - CI takes about 20 minutes (README table above), twice the ten minutes it aims
   at. The unit testbenches, built without optimization, and the mutants after
   them are the longest chain.
