@@ -412,3 +412,14 @@ cap, and that the free units of each of these resources still cover the unmet
 minimums of all threads. It fails when no thread reaches one of these caps, and
 each thread must rename at least 100 micro-ops in the 3,000 cycles. The testbench has no issue queues, so it does not check the
 queue shares.
+
+In every case a group that opens a reorder buffer row must find one in the
+free rows of the previous cycle, less the rows opened by the two groups taken
+before it. A group that fits in its thread's tail row needs no free row. The
+``reorder buffer rows`` case fills the buffer with commits held, and its
+groups of four micro-ops keep every tail row full. The ``reorder buffer tail``
+case runs one thread of short groups of ``UopNone`` micro-ops, fills the
+buffer and then lets commits through in one cycle of four, so the thread's
+groups follow each other into its last free row with partly filled tail rows.
+It must reach 100 back-to-back groups taken while at most one free row was
+left for them.

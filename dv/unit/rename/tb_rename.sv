@@ -215,6 +215,8 @@ module tb_rename;
   int rows_before;
   int rows_last;
   bit [1:0] rows_opened;
+  int accepted_last[NumThreads];
+  int tail_groups;
   int queue_writes[2][NumQueues];
   int queue_free_seen[2][NumQueues];
   int r2_squashes;
@@ -922,10 +924,6 @@ module tb_rename;
     check_dispatch();
     check_choice();
 
-    // No group is taken with an allowance computed from zero free rows
-    if (fe_accept != '0 && rows_before == 0) begin
-      report("group taken in the cycle after zero free reorder buffer rows", 0, fe_accept);
-    end
     rows_last = rows_before;
     rows_before = int'(rob_free_rows);
 
@@ -1001,16 +999,29 @@ module tb_rename;
     drive_neighbours();
   endtask
 
+  // Entries left in a thread's tail row
+  function automatic int tail_room_model(int thread);
+    return (RobBanks - tail_seq[thread] % RobBanks) % RobBanks;
+  endfunction
+
   // A group taken in R1 opens a reorder buffer row only when the free rows of the previous
   // cycle still hold one after the rows opened by the two groups taken before it
   function automatic void check_rows_opened();
     bit opened;
     opened = 1'b0;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (fe_accept[thread] != '0 && int'(fe_accept[thread]) > int'(RobBankW'(-tail_seq[thread]))) begin
+      if (fe_accept[thread] != '0 && int'(fe_accept[thread]) > tail_room_model(thread)) begin
         opened = 1'b1;
       end
+
+      // Count back-to-back groups of a thread while at most one free row is left for them
+      if (fe_accept[thread] != '0 && accepted_last[thread] != 0 && rows_last >= 0 &&
+          rows_last - int'(rows_opened[0]) - int'(rows_opened[1]) <= 1) begin
+        tail_groups++;
+      end
+      accepted_last[thread] = int'(fe_accept[thread]);
     end
+
     if (opened && rows_last >= 0 && int'(rows_opened[0]) + int'(rows_opened[1]) + 1 > rows_last) begin
       report("reorder buffer rows opened past the free rows", rows_last,
              int'(rows_opened[0]) + int'(rows_opened[1]) + 1);
@@ -1152,6 +1163,8 @@ module tb_rename;
     rows_before = -1;
     rows_last = -1;
     rows_opened = '0;
+    accepted_last = '{default: 0};
+    tail_groups = 0;
     queue_writes = '{default: '{default: 0}};
     queue_free_seen = '{default: '{default: -1}};
     poison_rate = 0;
@@ -1186,7 +1199,8 @@ module tb_rename;
   // Stop on a name in +only that is no test, as a run of fewer tests would pass
   task automatic check_only_tests();
     string names[] = '{"bandwidth", "flush_in_R1_and_R2", "threads", "shares", "alu_port_order",
-                       "reorder_buffer_rows", "load_status", "choice_ties", "choice_in_flight", "choice_static"};
+                       "reorder_buffer_rows", "reorder_buffer_tail", "load_status", "choice_ties",
+                       "choice_in_flight", "choice_static"};
     string name;
     bit known;
     if (only_tests == "") return;
@@ -1371,6 +1385,32 @@ module tb_rename;
       hold_commit = 1'b0;
       drain_and_check("reorder buffer rows");
       exception_rate = 0;
+    end
+
+    // One thread of short groups without registers, commits held three cycles in four once
+    // the reorder buffer is full, so the thread's groups follow each other into its last rows
+    if (selected("reorder buffer tail")) begin
+      begin_test("reorder buffer tail", seeds[4], thread_mask_t'(1));
+      branch_rate = 0;
+      tight_queues = 1'b0;
+      plain_uops = 1'b1;
+      short_groups = 1'b1;
+      idle_rate = 0;
+      hold_commit = 1'b1;
+      repeat (200) step();
+      if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
+      repeat (1500) begin
+        hold_commit = $urandom_range(3) != 0;
+        step();
+      end
+      hold_commit = 1'b0;
+      $display("  %0d back-to-back groups with at most one free row left", tail_groups);
+      if (tail_groups < 100) begin
+        report("back-to-back groups with at most one free row left", 100, tail_groups);
+      end
+      plain_uops = 1'b0;
+      short_groups = 1'b0;
+      drain_and_check("reorder buffer tail");
     end
 
     // Loads that wake their registers early, with hits, misses and conflicts two cycles later
