@@ -887,9 +887,10 @@ changes later rewrote the lines of m11, m21, m22 and m29, so those rows left
 the table as the rules require. The second draw added m31 to m34 and the third
 m35 to m44. In the last round of runs of ``bash scripts/mutants.sh`` every row
 ran against the test in its row: 38 rows were killed, m30 survived and is
-proved equivalent, and m35 survived and is waived (see below). The
-``status`` and ``reason`` columns of the table give the verdict of every row
-and the history of its test.
+proved equivalent, and m35 survived and was waived. Row m35 was later run on
+its own against a test added for it and killed (see below), so 39 rows are
+killed and none is waived. The ``status`` and ``reason`` columns of the table
+give the verdict of every row and the history of its test.
 
 Sixteen rows of the first draw were killed by the test named at the draw. Five
 survived it and are killed by checks that were added for them. The reorder
@@ -936,13 +937,27 @@ in ``ysmt_partition``, so the tail room of a thread whose group is in R2 is too
 large by that group. It survived the whole rename cluster test and then its
 full configuration with a new check, which compares every group taken in R1
 with the free rows of the previous cycle, less the rows opened by the two groups
-taken before it (the allowance rule of the rename chapter). The fault shows only
-when a thread's groups follow each other back to back while its last share row
-or the last free row is being taken, which the test does not reach. A share
-check that counts the ROB rows of a thread exactly as the interface chapter
-does passed on the design in the shares test of the full configuration, but
-did not kill m35 either, so it was not kept. Row m35 is waived for that reason,
-and it is the only waived row.
+taken before it (the allowance rule of the rename chapter). A share check that
+counts the ROB rows of a thread exactly as the interface chapter does passed on
+the design in the shares test of the full configuration, but did not kill m35
+either, so it was not kept. The fault shows only when a thread's groups follow
+each other back to back while its last free row or the last row of its share
+is being taken, and only when the group in R2 leaves its tail row partly
+filled. The reorder buffer rows test takes groups of four micro-ops, so every
+tail row stays full.
+
+The reorder buffer tail test was added for m35. One thread of short groups of
+micro-ops without registers fills the reorder buffer with commits held and
+then commits in one cycle of four, so its groups keep taking its last free row
+(442 back-to-back groups with at most one free row left, where 100 are
+required). The row check counted a row as opened whenever the tail room was two
+or three, because the room was a signed two-bit value. No earlier test took a
+partly filled tail row while the free rows ran out, so this had not shown. The
+room is now counted from the sequence number as a plain integer. The check that
+failed every group taken in the cycle after zero free rows was dropped, because
+a group that fits in its thread's tail row needs no free row, and the row check
+covers every group that opens one. ``bash scripts/mutants.sh m35`` kills m35 in
+cycle 104 of the test, and the test passes on the design.
 
 Test of each row
 ~~~~~~~~~~~~~~~~
@@ -951,7 +966,7 @@ The test in a row is the one that ran in the last run. A reorder buffer row
 runs one named run of the reorder buffer test (20,000 cycles and the drain), an
 issue queue row one of its two testbenches, a register row the full
 configuration, the free-list row the integer configuration, and a rename row
-the full configuration of the rename cluster test, whose 22 tests run until the
+the full configuration of the rename cluster test, whose 23 tests run until the
 first failure, or only the tests named after the slash. Row m40 ran against the
 whole rename cluster test in the first run of the third draw and keeps that
 test. Before, a dispatch row took 660 s to 810 s against the whole
@@ -985,7 +1000,8 @@ rename rows were not measured
 in CPU seconds. The parts of a rename row, measured on the design, are about 37
 CPU seconds for Verilator, the compilation of the changed files (2.1 MB of C++
 for a partition row) and at most 105 CPU seconds for the 22 tests of the full
-configuration, so about 120 CPU seconds per row is assumed. The whole table then
+configuration, so about 120 CPU seconds per row is assumed. The reorder buffer
+tail test, added after these figures, took 4.1 CPU seconds in a run of its own. The whole table then
 needs about 4,300 CPU seconds after ``make test-unit``. This gives an estimate
 of 9 to 12 minutes on eight idle cores (``MUTANTS_JOBS=8``), where the longest
 row, m44 against the schedule testbench, sets the end, and about 36 minutes on

@@ -144,10 +144,10 @@ are listed in `dv/tests/known_failures.list` and below.
   map table, busy table, checkpoint, wakeup and issue stage units). `make
   mutants` runs every row against the test in its row, one configuration or
   run of its unit test. In the last round of runs 38 rows were killed, m30
-  survived and is proved equivalent by eqy, and m35 survived and is waived.
-  m35 makes the partition's tail room ignore the group in R2 in a case that
-  the rename cluster test never reaches, although a reorder buffer row check
-  was added for it. m41 (a busy-table entry cancelled by any poison bit) is
+  survived and is proved equivalent by eqy, and m35 survived. m35 (the
+  partition's tail room ignores the group in R2) was then killed by the
+  reorder buffer tail test added to the rename cluster test, so no row is
+  waived. m41 (a busy-table entry cancelled by any poison bit) is
   killed by the load status test added to the rename cluster test, whose load
   status was tied to zero before. The engine, RAM, rename cluster and schedule
   cluster files have no row. See `doc/verification.rst`.
