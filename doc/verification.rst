@@ -948,7 +948,7 @@ tail row stays full.
 
 The reorder buffer tail test was added for m35. One thread of short groups of
 micro-ops without registers fills the reorder buffer with commits held and
-then commits in one cycle of four, so its groups keep taking its last free row
+then commits in about one cycle in four, so its groups keep taking its last free row
 (442 back-to-back groups with at most one free row left, where 100 are
 required). The row check counted a row as opened whenever the tail room was two
 or three, because the room was a signed two-bit value. No earlier test took a

@@ -419,7 +419,7 @@ before it. A group that fits in its thread's tail row needs no free row. The
 ``reorder buffer rows`` case fills the buffer with commits held, and its
 groups of four micro-ops keep every tail row full. The ``reorder buffer tail``
 case runs one thread of short groups of ``UopNone`` micro-ops, fills the
-buffer and then lets commits through in one cycle of four, so the thread's
+buffer and then lets commits through in about one cycle in four, so the thread's
 groups follow each other into its last free row with partly filled tail rows.
 It must reach 100 back-to-back groups taken while at most one free row was
 left for them.
