@@ -943,17 +943,17 @@ the design in the shares test of the full configuration, but did not kill m35
 either, so it was not kept. The fault shows only when a thread's groups follow
 each other back to back while its last free row or the last row of its share
 is being taken, and only when the group in R2 leaves its tail row partly
-filled. The reorder buffer rows test takes groups of four micro-ops, so every
-tail row stays full.
+filled.
 
 The reorder buffer tail test was added for m35. One thread of short groups of
 micro-ops without registers fills the reorder buffer with commits held and
-then commits in about one cycle in four, so its groups keep taking its last free row
-(442 back-to-back groups with at most one free row left, where 100 are
+then commits in about one cycle in four, so its groups keep taking its last
+free row (442 back-to-back groups with at most one free row left, where 100 are
 required). The row check counted a row as opened whenever the tail room was two
-or three, because the room was a signed two-bit value. No earlier test took a
-partly filled tail row while the free rows ran out, so this had not shown. The
-room is now counted from the sequence number as a plain integer. The check that
+or three, because the room was a signed two-bit value. The earlier tests passed
+that check, so none of them took a group while the free rows ran out and the
+tail room was two or three. The room is now counted from the sequence number as
+a plain integer. The check that
 failed every group taken in the cycle after zero free rows was dropped, because
 a group that fits in its thread's tail row needs no free row, and the row check
 covers every group that opens one. ``bash scripts/mutants.sh m35`` kills m35 in
