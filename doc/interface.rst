@@ -661,7 +661,10 @@ several control bits at once applies them in the order kill, start, park, wake.
 
 ``ID`` and ``VERSION`` identify the engine. This release is 1.0, so ``VERSION``
 reads 0x00000100. ``RENAME_AGE`` resets to 16 and reads its value with zeros
-in bits 31:8. A write to it ignores bits 31:8. The age guard describes its use.
+in bits 31:8. A write to it ignores bits 31:8. A write of the value 2 is
+answered with ``apb_pslverr_o`` and changes nothing, because with a limit of 2
+several aged threads can pass the thread at the rotating pointer four times in
+a row. The age guard describes its use.
 
 Shares, modes and throttles
 ---------------------------
@@ -750,6 +753,8 @@ mode the rotating pointer passes at most three other threads before it. In
 dynamic mode a cycle is not counted when the chosen thread has no more
 micro-ops in flight, because that thread wins the choice, whether it is renamed
 or loses its group to its own recovery or to a wrong guess after a whole group.
+Such a cycle also restarts the count, so the four cycles are counted cycles in
+a row.
 The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
 in the cycle of the choice. A thread with more micro-ops in flight than it
 takes its rename slot only as an aged thread of the age guard below, and such a
@@ -790,8 +795,8 @@ wins, in both modes. Micro-ops in flight are not compared among aged threads.
 Otherwise the choice is made among all eligible threads by the rules above.
 The rotating pointer moves past the chosen thread in both cases.
 
-A thread that stays eligible and under its ROB minimum is therefore passed over
-in at most A + 3 consecutive choices, and it is chosen at the next one. It is
+When A is not zero, a thread that stays eligible and under its ROB minimum is
+therefore passed over in at most A + 3 consecutive choices, and it is chosen at the next one. It is
 aged after at most A of them, and while it stays aged each winner lies between
 the pointer and the thread, so the pointer reaches it after at most three
 more (one more in the two-thread build). Every micro-op takes a ROB entry, so a thread whose next micro-op fits
@@ -807,7 +812,10 @@ serializing micro-op in flight, a full redirect log, and the wait of up to three
 cycles after an allowance cut the thread's group short. A wake or a start
 begins with an age of zero. In static mode the rotating pointer already
 chooses an eligible thread after at most three passes, so with A of three or
-more the guard never changes a choice there.
+more the guard never changes a choice there. The exception is a write of
+``MODE`` that turns static mode on: ages are kept across it, so a thread aged
+in dynamic mode can still go ahead of the thread at the pointer in the first
+choices after the write.
 
 A write of ``RENAME_AGE`` applies to choices from the second cycle after the
 APB access phase, and the choice in the first cycle after it still uses the old
