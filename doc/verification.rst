@@ -483,6 +483,11 @@ always hit, because load misses and bank conflicts need the replay unit.
    ``mt4_muldiv``                      finding 9)
    ``walk_moved_three``                ``walk_moved`` on three threads, whose walk-backs wait for each
                                        other, so a restore can cancel the walker's pick
+   ``walker_pick_cancelled_waiting``,  Two threads trap behind long multiply chains, so their full
+   ``walker_pick_cancelled_waiting4``  flushes keep the walker busy with long walk-backs, beside one or
+                                       two threads whose walk-back of branch B is ended by the restore
+                                       of branch A at every distance, so a restore can cancel the pick
+                                       of a thread while a third one waits
    ``walk_truncated_row``              ``walk_moved`` beside three ``share_fill`` threads that fill the
                                        reorder buffer, so the rows behind a truncation are taken again
                                        as soon as they are released
