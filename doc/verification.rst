@@ -326,6 +326,8 @@ Spike writes for that program run alone.
    ``+wake_parked=N``        Wake a thread over APB after N cycles parked
    ``+keep_going``           Run to the end after the first error
    ``+tlm_trace``            Print every micro-op taken, flush and retirement
+   ``+tlm_walk_log``         Print every departure of killed entries from
+                             ``rob_count`` and every cancelled pick counted
    ``+tlm_max_printed=N``    Reference model errors printed (20)
    ``+programT=STEM``        Program of thread T, as ``+program0``
    ``+hold_mask=HEX``        Threads whose front end presents nothing at first
@@ -483,11 +485,12 @@ always hit, because load misses and bank conflicts need the replay unit.
    ``mt4_muldiv``                      finding 9)
    ``walk_moved_three``                ``walk_moved`` on three threads, whose walk-backs wait for each
                                        other, so a restore can cancel the walker's pick
-   ``walker_pick_cancelled_waiting``,  Two threads trap behind long multiply chains, so their full
-   ``walker_pick_cancelled_waiting4``  flushes keep the walker busy with long walk-backs, beside one or
-                                       two threads whose walk-back of branch B is ended by the restore
-                                       of branch A at every distance, so a restore can cancel the pick
-                                       of a thread while a third one waits
+   ``walker_pick_cancelled_waiting``   Threads 0 and 2 trap behind multiply chains, so their full
+                                       flushes keep the walker busy with long walk-backs. The walk-back
+                                       of branch B on thread 1 is ended by the restore of branch A at
+                                       every distance, and in one cycle the walker picks thread 1 after
+                                       thread 0 while thread 2 waits, and the restore cancels the pick.
+                                       The ``_short`` variant runs a shorter trap loop on thread 2
    ``walk_truncated_row``              ``walk_moved`` beside three ``share_fill`` threads that fill the
                                        reorder buffer, so the rows behind a truncation are taken again
                                        as soon as they are released
@@ -1110,10 +1113,15 @@ know fails the test too.
   mispredict with a checkpoint that a head event of the same cycle dropped,
   counted in an exact D.
 * ``walker_pick_cancelled``, a walker pick that a restore cancels: either a
-  cycle of a thread's walker delay explained only by a restore, decided in
-  that cycle, that ended another thread's walk-back, or a walk-back ended by a
+  cycle counted as ``walker_pick_cancelled_waiting``, or a walk-back ended by a
   restore decided in F+1 of its flush, when the idle walker picks the thread,
   with no other thread's walk-back outstanding.
+* ``walker_pick_cancelled_waiting``, a cycle of a thread's walker delay in
+  which the walker served no thread, a restore decided in that cycle ended
+  another thread's walk-back, and the walker stepped a third thread in the
+  cycle before. The walker therefore picked the restored thread while the
+  first one waited. The restored thread is not counted as served in the cycle
+  of its restore and the next, because the walker steps it in neither.
 * ``truncated_row_taken``, a walk-back whose truncation released at least one
   row, after which the threads hold all 64 rows within two cycles of the
   release. The rows are counted from sequence numbers, with the heads from the
@@ -1133,20 +1141,28 @@ reached while the engine keeps the recovery timing of the interface chapter.
 
 .. table:: Walker cover points of these tests in ``make test``, run alone
 
-   ========================  ==========================================================
-   Test                      Cover points reached
-   ========================  ==========================================================
-   ``walk_moved_restore``    ``walk_moved`` 12 (largest D 1), ``walk_restore_pause``
-                             30, ``walk_dropped_restore_pause`` 2,
-                             ``walker_pick_cancelled`` 2, no status count difference
-   ``walk_moved_three``      ``walk_moved`` 1, walker delay up to 7 cycles, but
-                             ``walker_pick_cancelled`` 0, so the test fails and is a
-                             known issue
-   ``walk_truncated_row``    ``truncated_row_taken`` 4 (up to 19 rows behind one
-                             truncation), ``walk_moved`` 4, ``walk_restore_pause`` 9,
-                             ``walk_dropped_restore_pause`` 1
-   ``store_flush_close``     ``store_flush_next`` 40, ``store_flush_before_retire`` 0
-   ========================  ==========================================================
+   =========================================  ==========================================================
+   Test                                       Cover points reached
+   =========================================  ==========================================================
+   ``walk_moved_restore``                     ``walk_moved`` 12 (largest D 1), ``walk_restore_pause``
+                                              30, ``walk_dropped_restore_pause`` 2,
+                                              ``walker_pick_cancelled`` 2, no status count difference
+   ``walk_moved_three``                       ``walk_moved`` 1, walker delay up to 7 cycles, but
+                                              ``walker_pick_cancelled`` 0, so the test fails and is a
+                                              known issue
+   ``walker_pick_cancelled_waiting``          ``walker_pick_cancelled_waiting`` 1 (cycle 535: thread 0
+                                              takes its last step in 534, thread 1 is picked in 535 and
+                                              its restore is decided then, thread 2 waits),
+                                              ``walker_pick_cancelled`` 3, walker delay up to 12 cycles,
+                                              no status count difference
+   ``walker_pick_cancelled_waiting_short``    ``walker_pick_cancelled_waiting`` 1 (cycle 3954),
+                                              ``walker_pick_cancelled`` 3, walker delay up to 10 cycles,
+                                              no status count difference
+   ``walk_truncated_row``                     ``truncated_row_taken`` 4 (up to 19 rows behind one
+                                              truncation), ``walk_moved`` 4, ``walk_restore_pause`` 9,
+                                              ``walk_dropped_restore_pause`` 1
+   ``store_flush_close``                      ``store_flush_next`` 40, ``store_flush_before_retire`` 0
+   =========================================  ==========================================================
 
 In every moved walk-back of these runs D was zero, or one where a head event
 dropped a restore of the same thread in the walk-back, which is the pause the

@@ -160,6 +160,7 @@ module ysmt_tlm
   int unsigned  errors;
   int unsigned  max_printed;
   bit           trace;
+  bit           walk_log;
   int unsigned  max_wait;
   int unsigned  thread_max_wait       [NumThreads];
   int unsigned  flush_ready_kills     [NumThreads];
@@ -2161,6 +2162,7 @@ module ysmt_tlm
   logic           [NumThreads-1:0] walker_uncertain      [WalkerDepth];
   longint                          restore_flush_cycle   [WalkerDepth];
   longint                          walk_restore_decided  [WalkerDepth];
+  int                              walk_restore_thread   [WalkerDepth];
 
   // Rows held by all threads with every truncation applied, heads from the retire port
   longint                          rows_cycle            [WalkerDepth];
@@ -2184,6 +2186,7 @@ module ysmt_tlm
   longint                          cover_dropped_restore_pause;
   longint                          cover_restore_pause;
   longint                          cover_pick_cancelled;
+  longint                          cover_pick_cancelled_waiting;
 
   function automatic void status_timing_reset();
     cp_reset();
@@ -2217,6 +2220,7 @@ module ysmt_tlm
       walker_uncertain[w] = '0;
       restore_flush_cycle[w] = -1;
       walk_restore_decided[w] = -1;
+      walk_restore_thread[w] = -1;
       rows_cycle[w] = -1;
     end
   endfunction
@@ -2334,6 +2338,16 @@ module ysmt_tlm
     return walk_restore_decided[int'(at % WalkerDepth)] == at;
   endfunction
 
+  // The walker stepped a third thread, neither t nor the restored one, in this cycle
+  function automatic bit walker_left_other(longint at, int unsigned t);
+    int unsigned w;
+    int restored;
+    w = int'(at % WalkerDepth);
+    restored = walk_restore_thread[int'((at + 1) % WalkerDepth)];
+    return walker_cycle[w] == at && walker_owner[w] >= 0 && walker_owner[w] != int'(t) &&
+        walker_owner[w] != restored;
+  endfunction
+
   // Cycles of t's walk-back window in which the walker certainly, or possibly,
   // did not step t: it served another thread, paused t for a restore of t, or
   // lost a pick to a restore
@@ -2402,8 +2416,11 @@ module ysmt_tlm
         if (dropped) cover_dropped_restore_pause++;
       end
       if (!walker_owner_other(at, t) && pause == CpNone && !walker_served_other(at, t) &&
-          walker_pick_cancel(at))
+          walker_pick_cancel(at) && walker_left_other(at - 1, t)) begin
         cover_pick_cancelled++;
+        cover_pick_cancelled_waiting++;
+        if (walk_log) $display("WALKLOG pick cancelled at %0d, t %0d paused or moved", at, t);
+      end
     end
     step = 0;
     for (longint at = first_flush + 1; at < left_at; at++) begin
@@ -2498,6 +2515,10 @@ module ysmt_tlm
     entries = 0;
     for (int k = 0; k < int'(resolved); k++) entries += kill_entries[t][k];
     releases = 0;
+    if (walk_log)
+      $display("WALKLOG t %0d first %0d last %0d left %0d resolved %0d entries %0d mispredict %0d all_first %0d",
+               t, first_flush, kill_flush[t][resolved-1], left_at, resolved, entries,
+               kill_mispredict[t][resolved-1], !kill_mispredict[t][0]);
 
     if (resolved == 1 && kill_mispredict[t][0] && left_at == first_flush + 1) begin
       // Restore, every destination leaves in F+2
@@ -2534,7 +2555,11 @@ module ysmt_tlm
         status_walk_delay_sum += delay;
         if (delay > status_walk_delay_max) status_walk_delay_max = delay;
         for (longint at = first_flush + 1; at < start; at++) begin
-          if (!walker_served_other(at, t) && walker_pick_cancel(at)) cover_pick_cancelled++;
+          if (!walker_served_other(at, t) && walker_pick_cancel(at) && walker_left_other(at - 1, t)) begin
+            cover_pick_cancelled++;
+            cover_pick_cancelled_waiting++;
+            if (walk_log) $display("WALKLOG pick cancelled at %0d, t %0d waits", at, t);
+          end
           if (!walker_maybe_other(at, t)) begin
             status_count_differs($sformatf(
                 "cycle %0d: t%0d waits for the walker after its flush in %0d, but no other thread is walked back in that cycle (walk-back from %0d to %0d)",
@@ -2554,6 +2579,7 @@ module ysmt_tlm
       // Restore by a later mispredict, which ends the walk-back
       status_walk_restores++;
       walk_restore_decided[int'((left_at - 2) % WalkerDepth)] = left_at - 2;
+      walk_restore_thread[int'((left_at - 2) % WalkerDepth)] = int'(t);
       if (walk_pause_at(t, left_at - 2) == CpHeld) cover_restore_pause++;
 
       // An idle walker picks t in F+1 of its walk-back flush, which the restore cancels
@@ -2565,7 +2591,8 @@ module ysmt_tlm
         end
         if (!others) cover_pick_cancelled++;
       end
-      for (longint at = first_flush + 1; at < left_at; at++) walker_mark(at, t, 0);
+      // Leave the restore cycle and the next unmarked, because the walker steps t in neither
+      for (longint at = first_flush + 1; at < left_at - 2; at++) walker_mark(at, t, 0);
       released_at[0] = left_at + 1;
       released_regs[0][0] = 0;
       released_regs[0][1] = 0;
@@ -2890,8 +2917,9 @@ module ysmt_tlm
         status_moved_exact, status_moved_delay_max, status_paused_walks, cp_counts[CpHeld],
         cp_counts[CpNone], cp_counts[CpMaybe]);
     $display(
-        "TLM walker cover: walk_moved %0d, walk_restore_pause %0d, walk_dropped_restore_pause %0d, walker_pick_cancelled %0d, truncated_row_taken %0d (most rows behind one truncation %0d)",
+        "TLM walker cover: walk_moved %0d, walk_restore_pause %0d, walk_dropped_restore_pause %0d, walker_pick_cancelled %0d, walker_pick_cancelled_waiting %0d, truncated_row_taken %0d (most rows behind one truncation %0d)",
         status_moved_exact, cover_restore_pause, cover_dropped_restore_pause, cover_pick_cancelled,
+        cover_pick_cancelled_waiting,
         cover_truncated_row_taken, truncated_rows_max);
   endfunction
 
@@ -2935,6 +2963,7 @@ module ysmt_tlm
     errors = 0;
     if (!$value$plusargs("tlm_max_printed=%d", max_printed)) max_printed = 20;
     trace = $test$plusargs("tlm_trace");
+    walk_log = $test$plusargs("tlm_walk_log");
     cycles_since_reset = 0;
     resets_seen = 0;
     first_cycle_offers = 0;
@@ -2975,6 +3004,7 @@ module ysmt_tlm
     cover_dropped_restore_pause = 0;
     cover_restore_pause = 0;
     cover_pick_cancelled = 0;
+    cover_pick_cancelled_waiting = 0;
     cover_truncated_row_taken = 0;
     truncated_rows_max = 0;
     for (int c = 0; c < 3; c++) cp_counts[c] = 0;
@@ -3060,7 +3090,7 @@ module ysmt_tlm
     for (int position = 0; position <= list.len(); position++) begin
       if (position == list.len() || list[position] == ",") begin
         if (!(name inside {"walk_moved", "walk_restore_pause", "walk_dropped_restore_pause",
-                           "walker_pick_cancelled", "store_flush_next",
+                           "walker_pick_cancelled", "walker_pick_cancelled_waiting", "store_flush_next",
                            "store_flush_before_retire", "truncated_row_taken"}))
           fail($sformatf("unknown cover point %s", name));
         name = "";
@@ -3072,6 +3102,7 @@ module ysmt_tlm
     require_cover(list, "walk_restore_pause", cover_restore_pause);
     require_cover(list, "walk_dropped_restore_pause", cover_dropped_restore_pause);
     require_cover(list, "walker_pick_cancelled", cover_pick_cancelled);
+    require_cover(list, "walker_pick_cancelled_waiting", cover_pick_cancelled_waiting);
     require_cover(list, "store_flush_next", cover_store_flush_next);
     require_cover(list, "truncated_row_taken", cover_truncated_row_taken);
     require_cover(list, "store_flush_before_retire", cover_store_flush_before_retire);

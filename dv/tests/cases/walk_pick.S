@@ -22,6 +22,14 @@
 #define TRAP_BURSTS 12
 #endif
 
+#ifndef START_PAD
+#define START_PAD 0
+#endif
+
+#ifndef TRAP_MULS
+#define TRAP_MULS 0
+#endif
+
 // Never-taken forward branches behind the divide, which hold checkpoints until it completes
 .macro holders count
   .rept \count
@@ -68,7 +76,7 @@
 .macro burst muls
   la t6, 94f
   mul t2, s1, s4
-  .rept \muls - 1
+  .rept \muls - 1 + TRAP_MULS
   mul t2, t2, s4
   .endr
   sub t2, t2, s1
@@ -93,6 +101,11 @@
   li s3, 0
   li s4, 1
   li s5, LOOP_COUNT
+
+  // Shift the start against the other threads
+  .rept START_PAD
+  addi s3, s3, 1
+  .endr
 
 loop:
 #ifdef TRAPPER
