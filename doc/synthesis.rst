@@ -623,12 +623,15 @@ flow and not a figure of the unit in the engine.
                                         (ps)    (ps)    (ps)    (ps)
    ===================  ======  ======  ======  ======  ======  ======  ====  ========  ==========
    ``ysmt_wakeup``      1,736   257     1391    16      1655    8       0     42        Pass
+   ``ysmt_rob_commit``  2,985   470     88      23      1067    10      0     31        Pass
    ``ysmt_checkpoint``  4,047                                                           Stopped at
                                                                                         CTS
    ===================  ======  ======  ======  ======  ======  ======  ====  ========  ==========
 
-Every net of the wakeup unit was routed. The run had two cores on a machine
-with a load of 20 to 60, so its run time is well above that of a quiet machine.
+Every net of the wakeup unit and of the commit unit was routed. Each run had
+two to four cores on a machine with a load of 20 to 60, so its run time is well
+above that of a quiet machine. The commit unit has the least setup slack of the
+two at WC (88 ps), with the flat 625 ps budget on its inputs.
 The hold repair added 352 buffers after the clock tree, because the flat
 budgets let an input change at the clock edge.
 

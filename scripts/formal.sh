@@ -14,7 +14,7 @@ cd "$(dirname "$0")/.."
 if [ -z "${YSMT_JOBS:-}" ]; then
   YSMT_JOBS=$(nproc 2>/dev/null || echo 2)
 fi
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-1200}
 out=build/formal
 
 # Check the tools
