@@ -9,6 +9,14 @@ the same way (case 19). Every case below held, and the design carries the fix. T
 run that covers the case, or says why it is not covered yet. The tests are
 listed in the verification chapter and run by ``make test``.
 
+The age guard of the rename choice and the ``VERSION`` and ``RENAME_AGE``
+registers were added later and reviewed the same way, from the requirements and
+the interface chapter alone, without the RTL (cases 20 to 27). The guard's rule
+was also searched exhaustively in a small model of the choice, with four
+threads whose eligibility, ROB minimum and micro-ops in flight change freely in
+every cycle. Cases 20 to 23 are faults of the interface chapter that are not
+fixed yet. Cases 24 to 27 held.
+
 .. list-table:: Review findings
    :header-rows: 1
    :widths: 4 40 8 30 18
@@ -193,4 +201,86 @@ listed in the verification chapter and run by ``make test``.
      - A head event decided in the completion cycle counts as a full flush
        already taken.
      - Unit test ``rob`` with the ``headrace`` traffic mix
-
+   * - 20
+     - Minimum guarantee of a third thread, dynamic mode, ``RENAME_AGE`` of 3.
+       Thread 0 stays eligible below its minimums with one micro-op in
+       flight. Aged thread 3 wins (counted), aged thread 1 wins (counted),
+       thread 1 then wins with none in flight (not counted), and aged threads
+       2 and 3 win again (counted), because the uncounted cycle let thread 3
+       age a second time. Thread 0 is chosen only after four counted cycles,
+       against the four-cycle guarantee if an uncounted cycle is skipped. The
+       search finds at most four counted cycles for limits of 3, 4 and 6, and
+       at most three when an uncounted cycle restarts the count.
+     - Medium
+     - None yet. The interface chapter must say that a cycle won by a thread
+       with no more micro-ops in flight restarts the count, which is how the
+       share block counts, or else allow four counted cycles.
+     - The share block's minimum check in every top-level test, under the
+       restarting count. The four-cycle sequence itself is not forced by a test
+   * - 21
+     - ``RENAME_AGE`` of 2, static mode. Ages are 0, 1, 1 and 2 for threads 0
+       to 3 and the pointer is at thread 1. Aged thread 3 wins, then threads 1
+       and 2, which were passed twice, win ahead of thread 0 although the
+       pointer is at it, then thread 3 again. Thread 0 is passed four times,
+       so the static guarantee of at most three other threads fails. Dynamic
+       mode fails the same way. A limit of 1 keeps the bound of three.
+     - Medium
+     - None yet. The interface chapter must limit the four-cycle guarantee to
+       a limit of 0, 1 or 3 and more, or the register must refuse or raise
+       the value 2.
+     - Not covered. No top-level test writes a limit of 2. Unit test ``regs``
+       reads the values 0, 1, 5 and 255 back
+   * - 22
+     - ``RENAME_AGE`` of 0. The interface chapter gives the bound of A + 3
+       passes for every A, but a limit of 0 turns the guard off, so a thread
+       with more micro-ops in flight waits for its own micro-ops to drain, for
+       example for the 300 cycles of a missing load.
+     - Low
+     - None yet. The bound must be stated for a limit other than 0.
+     - The share block checks the bound only while the limit in force is
+       not 0
+   * - 23
+     - ``MODE`` written from dynamic to static. Ages are not reset by the
+       write, so a thread aged at the last dynamic choice is chosen at the
+       first static one ahead of the eligible thread at the pointer. The
+       statement that the guard never changes a static choice with a limit
+       of three or more fails in the first choices after the switch.
+     - Low
+     - None yet. Either ages restart at a change of mode or the statement
+       excepts the first choices after it.
+     - Not covered
+   * - 24
+     - Flush of the aged thread and of the winner. A flushed aged thread is
+       not eligible at the next choice, so its age restarts and so does its
+       bound. A winner that loses its group to its own flush in R1 was still
+       chosen, so the aged thread was passed over at that choice, and the
+       bound in choices still holds.
+     - None
+     - Not needed
+     - ``age_guard_mispredict_hog``, where the winner flushes on every branch
+   * - 25
+     - Park of the aged thread, and park and wake of another thread whose
+       minimum is lent. A park makes the aged thread ineligible, so its age
+       restarts. At a wake the lender may be refused until it drains. It is
+       then not eligible, and its age restarts. Its ROB minimum is the share
+       register's, not the lent room, so lending changes no age.
+     - None
+     - Not needed
+     - ``share_lent_wake`` with the share block's age check
+   * - 26
+     - A write of ``RENAME_AGE`` in mid-traffic, and limits of 1 and 255. Ages
+       are kept across the write, so a thread is passed over at most
+       max(old, new) + 3 times around it. A limit of 1 ages a thread after one
+       pass. With 255 the bound is 258 passes, and an age held in 8 bits that
+       saturates at 255 still reaches the limit.
+     - None
+     - Not needed
+     - Unit test ``rename`` with the limits 1 and 255 (write in mid-traffic
+       not covered)
+   * - 27
+     - The wait of up to three cycles after a cut group. The cut thread was
+       chosen, so its age is already zero, and its wait delays no other
+       thread's age. A cycle in which no thread is eligible restarts every age.
+     - None
+     - Not needed
+     - The share block's age check in every top-level test

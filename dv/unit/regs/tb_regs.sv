@@ -10,6 +10,8 @@ module tb_regs;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
   localparam logic [11:0] ThreadBase = 12'h100;
   localparam logic [11:0] ThreadCtrl = 12'h00;
   localparam logic [11:0] ThreadState = 12'h04;
@@ -19,6 +21,7 @@ module tb_regs;
   localparam logic [11:0] ThreadIssued = 12'h14;
   localparam logic [11:0] ThreadReplayed = 12'h18;
   localparam logic [31:0] IdValue = 32'h5953_4D54;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
 
   logic clk;
   logic rst_n;
@@ -43,6 +46,7 @@ module tb_regs;
   logic [NumThreads-1:0][31:0] issued_count;
   logic [15:0] replay_threshold;
   logic [15:0] replay_decay;
+  rename_age_t rename_age;
 
   ysmt_regs dut (
       .clk_i           (clk),
@@ -67,7 +71,8 @@ module tb_regs;
       .retired_count_o   (retired_count),
       .issued_count_o    (issued_count),
       .replay_threshold_o(replay_threshold),
-      .replay_decay_o    (replay_decay)
+      .replay_decay_o    (replay_decay),
+      .rename_age_o      (rename_age)
   );
 
   initial clk = 1'b0;
@@ -222,6 +227,9 @@ module tb_regs;
     read_expect(AddrMode, 32'd0, 1'b0);
     read_expect(AddrReplayThreshold, 32'd24, 1'b0);
     read_expect(AddrReplayDecay, 32'd16, 1'b0);
+    read_expect(AddrVersion, VersionValue, 1'b0);
+    read_expect(AddrRenameAge, 32'd16, 1'b0);
+    check(rename_age == rename_age_t'(16), "rename age output at its reset value");
     for (int thread = 0; thread < NumThreads; thread++) begin
       read_expect(thread_addr(thread, ThreadStartLo), 32'd0, 1'b0);
       read_expect(thread_addr(thread, ThreadStartHi), 32'd0, 1'b0);
@@ -241,6 +249,7 @@ module tb_regs;
     write_expect(AddrMode, 32'hFFFF_FFFF, 1'b0);
     write_expect(AddrReplayThreshold, 32'hABCD_1234, 1'b0);
     write_expect(AddrReplayDecay, 32'h5678_9ABC, 1'b0);
+    write_expect(AddrRenameAge, 32'hFFFF_FF05, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       start_lo[thread] = $urandom();
       start_hi[thread] = $urandom();
@@ -250,6 +259,8 @@ module tb_regs;
     read_expect(AddrMode, 32'd1, 1'b0);
     read_expect(AddrReplayThreshold, 32'h0000_1234, 1'b0);
     read_expect(AddrReplayDecay, 32'h0000_9ABC, 1'b0);
+    read_expect(AddrRenameAge, 32'h0000_0005, 1'b0);
+    check(rename_age == rename_age_t'(5), "rename age output follows its register");
     check(mode_static && replay_threshold == 16'h1234 && replay_decay == 16'h9ABC,
           "mode and replay outputs follow their registers");
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -263,6 +274,16 @@ module tb_regs;
     end
     write_expect(AddrMode, 32'hFFFF_FFFE, 1'b0);
     read_expect(AddrMode, 32'd0, 1'b0);
+
+    // Check the limits of the rename age
+    write_expect(AddrRenameAge, 32'h0000_0000, 1'b0);
+    read_expect(AddrRenameAge, 32'd0, 1'b0);
+    check(rename_age == '0, "rename age output of zero");
+    write_expect(AddrRenameAge, 32'h1234_56FF, 1'b0);
+    read_expect(AddrRenameAge, 32'd255, 1'b0);
+    check(rename_age == rename_age_t'(255), "rename age output of 255");
+    write_expect(AddrRenameAge, 32'h0000_0101, 1'b0);
+    read_expect(AddrRenameAge, 32'd1, 1'b0);
     end_test("read_back");
   endtask
 
@@ -273,8 +294,11 @@ module tb_regs;
     apply_reset();
     write_expect(AddrId, 32'h1, 1'b1);
     write_expect(AddrConfig, 32'h1, 1'b1);
+    write_expect(AddrVersion, 32'h0000_0203, 1'b1);
     read_expect(AddrId, IdValue, 1'b0);
     read_expect(AddrConfig, config_value(), 1'b0);
+    read_expect(AddrVersion, VersionValue, 1'b0);
+    read_expect(AddrRenameAge, 32'd16, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       write_expect(thread_addr(thread, ThreadState), 32'h3, 1'b1);
       write_expect(thread_addr(thread, ThreadRetired), 32'h55, 1'b1);
@@ -283,7 +307,7 @@ module tb_regs;
       read_expect(thread_addr(thread, ThreadRetired), 32'd0, 1'b0);
       read_expect(thread_addr(thread, ThreadIssued), 32'd0, 1'b0);
     end
-    unmapped = '{12'h014, 12'h0FC, 12'h002, 12'h101, 12'h11C, thread_addr(NumThreads, 12'h0)};
+    unmapped = '{12'h01C, 12'h0FC, 12'h002, 12'h101, 12'h11C, thread_addr(NumThreads, 12'h0)};
     foreach (unmapped[index]) begin
       write_expect(unmapped[index], 32'hFFFF_FFFF, 1'b1);
       read_expect(unmapped[index], 32'd0, 1'b1);
