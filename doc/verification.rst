@@ -507,8 +507,9 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
    ====================  ===========================================================================
    Area                  Checks
    ====================  ===========================================================================
-   Registers             Every read of ``SHARE``, ``MODE``, ``REPLAY_THRESHOLD`` and
-                         ``REPLAY_DECAY`` returns the modelled value. Every ``SHARE`` write is
+   Registers             Every read of ``SHARE``, ``MODE``, ``REPLAY_THRESHOLD``,
+                         ``REPLAY_DECAY``, ``VERSION`` and ``RENAME_AGE`` returns the modelled
+                         value, and a write of ``VERSION`` is answered with an error. Every ``SHARE`` write is
                          answered with ``apb_pslverr_o`` exactly when the share rules refuse it,
                          and a refused write changes nothing. Unmapped share offsets answer with
                          an error
@@ -533,6 +534,12 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          flushed, mispredicted or had taken its whole group in the cycle before.
                          Cycles in which other threads still hold part of its minimum after a
                          wake are counted apart and not checked
+   Age guard             A thread that qualifies as for the minimums in two cycles in a row and
+                         whose micro-ops in flight at the choice are fewer than its ROB
+                         minimum in force is passed over in at most A + 3 cycles in a row (A + 1
+                         in the two-thread build), where A is the largest ``RENAME_AGE`` of
+                         the last four cycles. The run restarts when it is renamed, stops
+                         qualifying, or when a limit of 0 was in force in those cycles
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
@@ -554,6 +561,8 @@ The block counts these cover points, and a test that names one in
 * ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
   thread are unresolved, with shares other than the reset values or in static
   mode.
+* ``aged_chosen``, a thread renamed in dynamic mode after a run of passes
+  under its ROB minimum that reached the age limit.
 * ``miss_throttle``, cycles in which the missing thread of a fairness test is
   miss-throttled.
 * ``cap:T:R`` and ``above:T:R``, thread T at its cap of resource R, and above a
@@ -578,6 +587,7 @@ The block counts these cover points, and a test that names one in
                                    cycles later)
    ``+share_cover=NAME,...``       Cover points that must be reached
    ``+share_starve_bound=N``       Bound of the minimum check (4)
+   ``+rename_age=N``               Write ``RENAME_AGE`` with N at the start
    ``+share_trace``                Print every counted cycle of the minimum check and
                                    every cycle in which the ROB head from the retire
                                    port lies more than two groups behind
@@ -648,6 +658,11 @@ The block counts these cover points, and a test that names one in
                                         static mode, the bounds of the commit choice
    ``fairness_missing_dynamic``,        Fairness with one missing thread, see below
    ``fairness_missing_static``
+   ``age_guard_mispredict_hog``,        Threads 0, 2 and 3 take every branch against the prediction
+   ``age_guard_mispredict_hog_a4``      (``mispredict_stream_hog``, ``+mispredict_pct=100``), so they keep
+                                        few micro-ops in flight. Thread 1 runs ``int_hog`` behind divides
+                                        of 150 cycles and holds more. It must reach the ``aged_chosen``
+                                        cover point under the age limit of 16 and, in the second test, 4
    ===================================  ==================================================================
 
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the
@@ -898,6 +913,14 @@ the model checks the replayed counts against bounds and never exactly, and it
 knows the replay throttle only when the applied conflicts prove it. The exact
 cycles of the review finding 6 case cannot be forced, so those tests count how
 often a throttled load and another thread's load met two cycles apart.
+
+The age guard's bound is checked at the top level only for a thread that
+qualifies for the minimum check, because eligibility is not seen at the ports.
+A thread under its ROB minimum but above another minimum is not checked, and no
+top-level test writes ``RENAME_AGE`` in mid-traffic or uses a limit of 1, 2 or
+255. The rename cluster test models the guard in its reference of the thread
+choice, with the reset ROB minimum of every thread and limits of 0, 1, 16 and
+255, and of 2 in static mode.
 
 The reference of the thread choice in the rename cluster test does not model
 the allowances. In the random cases it takes the eligible threads from the

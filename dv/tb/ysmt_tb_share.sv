@@ -40,6 +40,12 @@ module ysmt_tb_share
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam int unsigned RenameAgeReset = 16;
+  localparam int unsigned AgeLimitLag = 4;
+  localparam int unsigned AgePointerPasses = NumThreads - 1;
   localparam logic [11:0] AddrThreadBase = 12'h100;
   localparam logic [11:0] AddrShareBase = 12'h200;
   localparam int unsigned ThreadStride = 32;
@@ -56,6 +62,8 @@ module ysmt_tb_share
   bit                 static_mode;
   logic        [15:0] replay_threshold;
   logic        [15:0] replay_decay;
+  logic        [ 7:0] rename_age;
+  int unsigned        age_limit_history        [ AgeLimitLag];
 
   // Occupancy bounds
   int                 ceiling                  [  NumThreads] [    NumResources];
@@ -97,6 +105,14 @@ module ysmt_tb_share
   longint             starve_bound;
   bit                 trace_minimums;
   seq_t               redirect_log             [  NumThreads] [               $];
+
+  // Age guard bound
+  longint             aged_run                 [  NumThreads];
+  int unsigned        aged_run_limit           [  NumThreads];
+  longint             longest_aged_run         [  NumThreads];
+  int unsigned        longest_aged_limit       [  NumThreads];
+  longint             aged_checked             [  NumThreads];
+  longint             aged_chosen;
 
   // Cover points
   longint             lent_wakes;
@@ -271,6 +287,19 @@ module ysmt_tb_share
     static_mode = 0;
     replay_threshold = 16'd24;
     replay_decay = 16'd16;
+    rename_age = 8'(RenameAgeReset);
+    for (int h = 0; h < AgeLimitLag; h++) age_limit_history[h] = RenameAgeReset;
+  endfunction
+
+  // Largest age limit of the last cycles, zero when any of them turned the guard off
+  function automatic int unsigned age_limit_in_force();
+    int unsigned largest;
+    largest = 0;
+    for (int h = 0; h < AgeLimitLag; h++) begin
+      if (age_limit_history[h] == 0) return 0;
+      if (age_limit_history[h] > largest) largest = age_limit_history[h];
+    end
+    return largest;
   endfunction
 
   function automatic void reset_threads();
@@ -278,6 +307,8 @@ module ysmt_tb_share
       starved[t] = 0;
       waited[t] = 0;
       deserved_prev[t] = 0;
+      aged_run[t] = 0;
+      aged_run_limit[t] = 0;
       cut_short_at[t] = cycle - CutShortWait;
       for (int r = 0; r <= NumResources; r++) group_needs[t][r] = 0;
       head_seen[t] = '0;
@@ -324,6 +355,25 @@ module ysmt_tb_share
     share_t value;
     bit refused;
     if (!(apb_psel_i && apb_penable_i)) return;
+
+    // Version and age limit
+    if (apb_paddr_i == AddrVersion) begin
+      if (apb_pwrite_i && !apb_pslverr_i) fail("write of the read-only VERSION answered without an error");
+      if (!apb_pwrite_i && (apb_pslverr_i || apb_prdata_i != VersionValue))
+        fail($sformatf("VERSION reads %h with error %0d, expected %h", apb_prdata_i, apb_pslverr_i,
+                       VersionValue));
+      return;
+    end
+    if (apb_paddr_i == AddrRenameAge) begin
+      if (apb_pslverr_i) fail("access to RENAME_AGE answered with an error");
+      if (apb_pwrite_i) begin
+        rename_age = apb_pwdata_i[7:0];
+        $display("[%0d] SHARE: age limit %0d", cycle, rename_age);
+      end else if (apb_prdata_i != {24'b0, rename_age}) begin
+        fail($sformatf("RENAME_AGE reads %h, expected %h", apb_prdata_i, {24'b0, rename_age}));
+      end
+      return;
+    end
 
     // Mode and throttle registers
     if (apb_paddr_i == AddrMode || apb_paddr_i == AddrReplayThreshold ||
@@ -557,6 +607,8 @@ module ysmt_tb_share
       fe_uop_t first;
       seq_t tail;
       int unsigned rob_held;
+      bit under_rob;
+      int unsigned age_limit;
 
       for (int r = 0; r <= NumResources; r++) begin
         recent[r] = 0;
@@ -594,6 +646,39 @@ module ysmt_tb_share
       if (needs[NumResources] &&
           ysmt_tb_top.u_tlm.sq_held[t] + recent[NumResources] + 1 > int'(SqEntries))
         deserves = 0;
+
+      // Count the passes of a thread under its ROB minimum against the age guard's bound
+      // The run restarts whenever the guard may have been off, so it never counts more passes
+      // than the engine's age.
+      under_rob = inflight_prev[t] < int'(limit(t, ResRob).minimum);
+      age_limit = age_limit_in_force();
+      if (fe_accept_i[t] != 0 && !static_mode && aged_run_limit[t] != 0 &&
+          aged_run[t] >= longint'(aged_run_limit[t]))
+        aged_chosen++;
+      if (fe_accept_i[t] != 0 || !deserves || !deserved_prev[t] || !under_rob || age_limit == 0)
+      begin
+        aged_run[t] = 0;
+        aged_run_limit[t] = age_limit;
+      end else begin
+        aged_run[t]++;
+        aged_checked[t]++;
+        if (age_limit > aged_run_limit[t]) aged_run_limit[t] = age_limit;
+        if (aged_run[t] > longest_aged_run[t]) begin
+          longest_aged_run[t]   = aged_run[t];
+          longest_aged_limit[t] = aged_run_limit[t];
+        end
+        if (aged_run[t] == longint'(aged_run_limit[t] + AgePointerPasses + 1)) begin
+          fail($sformatf(
+               "thread %0d under its ROB minimum (%0d in flight, minimum %0d) passed over in %0d choices in a row, age limit %0d (bound %0d)",
+               t,
+               inflight_prev[t],
+               limit(t, ResRob).minimum,
+               aged_run[t],
+               aged_run_limit[t],
+               aged_run_limit[t] + AgePointerPasses
+               ));
+        end
+      end
 
       // Count the cycles in which the thread is passed over
       // In dynamic mode a thread with no more micro-ops in flight may win the choice, so such a
@@ -840,6 +925,7 @@ module ysmt_tb_share
     cycles_since_reset = 0;
     errors = 0;
     lent_wakes = 0;
+    aged_chosen = 0;
     double_flush_last_reg = 0;
     checkpoint_full_branches = 0;
     first_done = 0;
@@ -885,6 +971,9 @@ module ysmt_tb_share
       longest_wait[t] = 0;
       lost_to_fewer[t] = 0;
       guard_cycles[t] = 0;
+      longest_aged_run[t] = 0;
+      longest_aged_limit[t] = 0;
+      aged_checked[t] = 0;
       lent_cycles[t] = 0;
       throttled_cycles[t] = 0;
     end
@@ -906,6 +995,8 @@ module ysmt_tb_share
       take_throttle();
       check_caps();
       take_serial();
+      for (int h = AgeLimitLag - 1; h > 0; h--) age_limit_history[h] = age_limit_history[h-1];
+      age_limit_history[0] = rename_age;
       check_minimums();
       count_double_flush();
       take_accepts();
@@ -990,7 +1081,13 @@ module ysmt_tb_share
           "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for lent room, %0d cycles miss-throttled",
           t, guard_cycles[t], longest_starve[t], starve_bound, lost_to_fewer[t], longest_wait[t],
           lent_cycles[t], throttled_cycles[t]);
+      $display(
+          "SHARE thread %0d age guard: %0d passes under its ROB minimum checked, longest run %0d (age limit %0d, bound %0d)",
+          t, aged_checked[t], longest_aged_run[t], longest_aged_limit[t],
+          longest_aged_limit[t] + AgePointerPasses);
     end
+    $display("SHARE cover: %0d threads renamed after passes that reached the age limit", aged_chosen);
+    require_cover("aged_chosen", aged_chosen);
     $display(
         "SHARE cover: %0d wakes with shares lent out, %0d double flushes with integer registers taken at the pool limit, %0d branches renamed behind eight unresolved under shares",
         lent_wakes, double_flush_last_reg, checkpoint_full_branches);

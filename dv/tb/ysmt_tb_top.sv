@@ -27,11 +27,13 @@ module ysmt_tb_top;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
+  localparam logic [11:0] AddrVersion = 12'h014;
+  localparam logic [11:0] AddrRenameAge = 12'h018;
   localparam logic [11:0] AddrShareBase = 12'h200;
   localparam logic [11:0] OffsetState = 12'h004;
   localparam logic [11:0] OffsetReplayed = 12'h018;
   localparam logic [11:0] UnmappedAddresses[7] = '{
-      12'h014, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
+      12'h01C, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
   };
 
   logic                                           clk;
@@ -121,6 +123,7 @@ module ysmt_tb_top;
 
   // Share and mode settings
   bit                                             static_mode;
+  int                                             rename_age;
   string                                          share_writes;
   string                                          share_writes_late;
   longint                                         share_writes_at;
@@ -329,6 +332,7 @@ module ysmt_tb_top;
     if (!$value$plusargs("hold_mask=%h", hold_mask)) hold_mask = '0;
     if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
     static_mode = $test$plusargs("static_mode");
+    if (!$value$plusargs("rename_age=%d", rename_age)) rename_age = -1;
     if (!$value$plusargs("shares=%s", share_writes)) share_writes = "";
     if (!$value$plusargs("shares_late=%s", share_writes_late)) share_writes_late = "";
     if (!$value$plusargs("shares_at=%d", share_writes_at)) share_writes_at = 0;
@@ -739,6 +743,11 @@ module ysmt_tb_top;
       $display("[%0d] %s: static mode", cycle, test_name);
       apb_access(1'b1, AddrMode, 32'h1, rdata, error);
     end
+    if (rename_age >= 0) begin
+      $display("[%0d] %s: age limit %0d", cycle, test_name, rename_age);
+      apb_access(1'b1, AddrRenameAge, 32'(rename_age), rdata, error);
+      if (error) tb_fail("RENAME_AGE write answered with an error");
+    end
     if (share_writes != "") write_shares(share_writes);
   endtask
 
@@ -805,6 +814,8 @@ module ysmt_tb_top;
       expect_read(AddrMode, '0, 0, 0);
       expect_read(AddrReplayThreshold, '0, 0, 0);
       expect_read(AddrReplayDecay, '0, 0, 0);
+      expect_read(AddrVersion, 32'h0000_0100, 1, 0);
+      expect_read(AddrRenameAge, 32'd16, 1, 0);
       for (int t = 0; t < NumThreads; t++) begin
         logic [11:0] base;
         base = AddrThreadBase + 12'(ThreadStride * t);
@@ -825,6 +836,14 @@ module ysmt_tb_top;
       end
       expect_write(AddrId, 32'h0, 1);
       expect_write(AddrConfig, 32'h0, 1);
+      expect_write(AddrVersion, 32'h0000_0201, 1);
+      expect_read(AddrVersion, 32'h0000_0100, 1, 0);
+
+      // The age limit keeps bits 7:0, then goes back to its reset value
+      expect_write(AddrRenameAge, 32'hFFFF_FF05, 0);
+      expect_read(AddrRenameAge, 32'd5, 1, 0);
+      expect_write(AddrRenameAge, 32'd16, 0);
+      expect_read(AddrRenameAge, 32'd16, 1, 0);
       expect_write(AddrThreadBase + OffsetState, 32'h2, 1);
       expect_write(AddrThreadBase + OffsetRetired, 32'h55, 1);
       expect_read(AddrId, IdValue, 1, 0);

@@ -35,6 +35,7 @@ module tb_rename;
   thread_state_e [NumThreads-1:0] thread_state;
 
   bit mode_static;
+  rename_age_t rename_age;
 
   // Responses
   count_t [NumThreads-1:0] fe_accept;
@@ -59,6 +60,7 @@ module tb_rename;
       .alu_port_load_i (alu_port_load),
       .wakeup_i        (wakeup),
       .mode_static_i   (mode_static),
+      .rename_age_i    (rename_age),
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i('0),
@@ -80,6 +82,7 @@ module tb_rename;
 
   // Shares that never bind, or uneven shares for the share case
   bit uneven_shares;
+  int rob_minimum_all;
 
   always_comb begin
     queue_count = '0;
@@ -93,6 +96,9 @@ module tb_rename;
         if (uneven_shares) begin
           shares[thread][resource].minimum = (thread == 0) ? pool >> 3 : pool >> 5;
           shares[thread][resource].cap = (thread == 0) ? pool >> 1 : (thread == 3) ? pool >> 4 : pool >> 3;
+        end
+        if (resource == ResRob && rob_minimum_all != 0) begin
+          shares[thread][resource].minimum = share_count_t'(rob_minimum_all);
         end
       end
     end
@@ -339,6 +345,10 @@ module tb_rename;
   int r1_decides;
   int r2_decides;
   int static_differs;
+  int age[NumThreads];
+  int age_limit_before;
+  int aged_choices;
+  int aged_differs;
 
   // First eligible thread at or after the pointer, the fewest in flight first in dynamic mode
   function automatic int choose(thread_mask_t eligible, int in_flight[NumThreads], int pointer,
@@ -360,6 +370,14 @@ module tb_rename;
     choice_expected = 0;
     accepted_before = '{default: 0};
     serial_before   = '{default: 1'b0};
+    age             = '{default: 0};
+    age_limit_before = int'(rename_age);
+  endfunction
+
+  // ROB minimum in force, a quarter of the reorder buffer in static mode
+  function automatic int rob_minimum(int thread);
+    if (mode_static) return int'(share_static(ResRob).minimum);
+    return int'(shares[thread][ResRob].minimum);
   endfunction
 
   function automatic void choice_clear_counts();
@@ -369,6 +387,8 @@ module tb_rename;
     r1_decides = 0;
     r2_decides = 0;
     static_differs = 0;
+    aged_choices = 0;
+    aged_differs = 0;
   endfunction
 
   // Check last cycle's choice and predict this cycle's
@@ -382,6 +402,9 @@ module tb_rename;
     int expected;
     int lowest;
     int tied;
+    int by_count;
+    bit aged[NumThreads];
+    bit under[NumThreads];
 
     // The thread chosen last cycle is the one in R1 now
     if (choice_pending) begin
@@ -426,6 +449,31 @@ module tb_rename;
       fewer_r2[thread] = in_flight[thread] - ((accepted_before[thread] != 0) ? 1 : 0);
     end
     expected = choose(eligible, in_flight, choice_pointer, mode_static);
+    by_count = expected;
+
+    // An aged eligible thread goes first, the first at or after the pointer
+    // The limit read in the cycle before is the one in force for this choice.
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      under[thread] = in_flight[thread] < rob_minimum(thread);
+      aged[thread]  = age_limit_before != 0 && age[thread] >= age_limit_before;
+    end
+    for (int offset = NumThreads - 1; offset >= 0; offset--) begin
+      int thread;
+      thread = (choice_pointer + offset) % NumThreads;
+      if (eligible[thread] && aged[thread]) expected = thread;
+    end
+    if (expected >= 0 && aged[expected]) begin
+      aged_choices++;
+      if (expected != by_count) aged_differs++;
+    end
+
+    // Ages count the passes of eligible threads under their ROB minimum
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (expected >= 0 && thread != expected && eligible[thread] && under[thread])
+        age[thread] = (age[thread] < 255) ? age[thread] + 1 : 255;
+      else age[thread] = 0;
+    end
+    age_limit_before = int'(rename_age);
 
     // Cases that decided the choice
     if (expected >= 0) begin
@@ -445,7 +493,7 @@ module tb_rename;
         r1_decides++;
       if (!mode_static && choose(eligible, fewer_r2, choice_pointer, 1'b0) != expected)
         r2_decides++;
-      if (mode_static && choose(eligible, in_flight, choice_pointer, 1'b0) != expected) begin
+      if (mode_static && choose(eligible, in_flight, choice_pointer, 1'b0) != by_count) begin
         static_differs++;
       end
     end
@@ -994,6 +1042,8 @@ module tb_rename;
     renamed_by = '{default: 0};
     cycles_at_cap = 0;
     uneven_shares = 1'b0;
+    rob_minimum_all = 0;
+    rename_age = rename_age_t'(16);
     idle_rate = 10;
     tight_queues = 1'b1;
     alu_skew_from = -1;
@@ -1048,8 +1098,9 @@ module tb_rename;
   endtask
 
   task automatic end_choice_test(string name);
-    $display("  choice: %0d cycles, %0d ties, R1 decided %0d, R2 decided %0d, static order %0d",
-             choice_cycles, choice_ties, r1_decides, r2_decides, static_differs);
+    $display("  choice: %0d cycles, %0d ties, R1 decided %0d, R2 decided %0d, static order %0d, aged %0d (%0d against the counts)",
+             choice_cycles, choice_ties, r1_decides, r2_decides, static_differs, aged_choices,
+             aged_differs);
     plain_uops = 1'b0;
     short_groups = 1'b0;
     exact_eligibility = 1'b0;
@@ -1095,8 +1146,31 @@ module tb_rename;
     end_choice_test("choice static");
   endtask
 
+  // Age guard under the reset ROB minimum, commits held in turns so counts differ
+  task automatic test_choice_age(int seed, int limit, bit static_mode, int needed);
+    string name;
+    name = $sformatf("choice age %0d%s", limit, static_mode ? " static" : "");
+    begin_choice_test(name, seed);
+    rob_minimum_all = int'(share_reset(ResRob).minimum);
+    rename_age = rename_age_t'(limit);
+    mode_static = static_mode;
+    idle_rate = 10;
+    repeat (20) begin
+      hold_commit = 1'b1;
+      repeat (15) step();
+      hold_commit = 1'b0;
+      repeat (25) step();
+    end
+    if (aged_differs < needed) report("choices that the age guard decided against the counts", needed, aged_differs);
+    end_choice_test(name);
+    rob_minimum_all = 0;
+    rename_age = rename_age_t'(16);
+  endtask
+
   initial begin
     errors = 0;
+    rename_age = rename_age_t'(16);
+    rob_minimum_all = 0;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -1170,6 +1244,11 @@ module tb_rename;
     test_choice_ties(seeds[0]);
     test_choice_in_flight(seeds[1]);
     test_choice_static(seeds[2]);
+    test_choice_age(seeds[3], 1, 1'b0, 1);
+    test_choice_age(seeds[4], 16, 1'b0, 0);
+    test_choice_age(seeds[0], 255, 1'b0, 0);
+    test_choice_age(seeds[1], 0, 1'b0, 0);
+    test_choice_age(seeds[2], 2, 1'b1, 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
