@@ -257,7 +257,8 @@ fixed yet. Cases 24 to 27 held.
        bound in choices still holds.
      - None
      - Not needed
-     - ``age_guard_mispredict_hog``, where the winner flushes on every branch
+     - ``age_guard_mispredict_hog_a4``, where the winners flush on every
+       branch
    * - 25
      - Park of the aged thread, and park and wake of another thread whose
        minimum is lent. A park makes the aged thread ineligible, so its age

@@ -661,8 +661,10 @@ The block counts these cover points, and a test that names one in
    ``age_guard_mispredict_hog``,        Threads 0, 2 and 3 take every branch against the prediction
    ``age_guard_mispredict_hog_a4``      (``mispredict_stream_hog``, ``+mispredict_pct=100``), so they keep
                                         few micro-ops in flight. Thread 1 runs ``int_hog`` behind divides
-                                        of 150 cycles and holds more. It must reach the ``aged_chosen``
-                                        cover point under the age limit of 16 and, in the second test, 4
+                                        of 150 cycles and holds more. Both must reach the
+                                        ``aged_chosen`` cover point, the first under the age limit of 16
+                                        and the second under 4. The first does not reach it yet and is a
+                                        known failure
    ===================================  ==================================================================
 
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the
