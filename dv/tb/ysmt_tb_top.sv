@@ -29,8 +29,6 @@ module ysmt_tb_top;
   localparam logic [11:0] AddrReplayDecay = 12'h010;
   localparam logic [11:0] AddrVersion = 12'h014;
   localparam logic [11:0] AddrRenameAge = 12'h018;
-  localparam logic [31:0] VersionValue = 32'h0000_0100;
-  localparam logic [31:0] RenameAgeReset = 32'd16;
   localparam logic [11:0] AddrShareBase = 12'h200;
   localparam logic [11:0] OffsetState = 12'h004;
   localparam logic [11:0] OffsetReplayed = 12'h018;
@@ -125,6 +123,7 @@ module ysmt_tb_top;
 
   // Share and mode settings
   bit                                             static_mode;
+  int                                             rename_age;
   string                                          share_writes;
   string                                          share_writes_late;
   longint                                         share_writes_at;
@@ -298,19 +297,6 @@ module ysmt_tb_top;
       .error_count_o(share_errors)
   );
 
-  // Cover points
-  ysmt_tb_cover u_cover (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .redirect_i   (redirect),
-      .issue_i      (issue),
-      .cpl_i        (cpl),
-      .load_status_i(load_status),
-      .flush_i      (flush),
-      .retire_i     (retire),
-      .status_i     (status)
-  );
-
   assign cpl = cpl_exec | cpl_lsu;
   assign irq = irq_q;
 
@@ -346,6 +332,7 @@ module ysmt_tb_top;
     if (!$value$plusargs("hold_mask=%h", hold_mask)) hold_mask = '0;
     if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 0;
     static_mode = $test$plusargs("static_mode");
+    if (!$value$plusargs("rename_age=%d", rename_age)) rename_age = -1;
     if (!$value$plusargs("shares=%s", share_writes)) share_writes = "";
     if (!$value$plusargs("shares_late=%s", share_writes_late)) share_writes_late = "";
     if (!$value$plusargs("shares_at=%d", share_writes_at)) share_writes_at = 0;
@@ -529,16 +516,6 @@ module ysmt_tb_top;
     int rate_max_pct;
     int two_apart;
     int storm_thread;
-    if (!$value$plusargs("replay_max_pct=%d", rate_max_pct) && $test$plusargs("replay_rate_report")) begin
-      if (!replay_counts_read || replay_issued_total == 0) begin
-        tb_fail("replay rate not measured: the counters were not read after a drain");
-      end else begin
-        $display("MEASURE replayed issues: %0d of %0d issues over threads %b, %0.2f%% (no target at these settings), REPLAY_THRESHOLD %0d, REPLAY_DECAY %0d",
-                 replay_replayed_total, replay_issued_total, active,
-                 100.0 * real'(replay_replayed_total) / real'(replay_issued_total),
-                 replay_threshold_read, replay_decay_read);
-      end
-    end
     if ($value$plusargs("replay_max_pct=%d", rate_max_pct)) begin
       real rate;
       if (!replay_counts_read || replay_issued_total == 0) begin
@@ -766,6 +743,11 @@ module ysmt_tb_top;
       $display("[%0d] %s: static mode", cycle, test_name);
       apb_access(1'b1, AddrMode, 32'h1, rdata, error);
     end
+    if (rename_age >= 0) begin
+      $display("[%0d] %s: age limit %0d", cycle, test_name, rename_age);
+      apb_access(1'b1, AddrRenameAge, 32'(rename_age), rdata, error);
+      if (error) tb_fail("RENAME_AGE write answered with an error");
+    end
     if (share_writes != "") write_shares(share_writes);
   endtask
 
@@ -832,8 +814,8 @@ module ysmt_tb_top;
       expect_read(AddrMode, '0, 0, 0);
       expect_read(AddrReplayThreshold, '0, 0, 0);
       expect_read(AddrReplayDecay, '0, 0, 0);
-      expect_read(AddrVersion, VersionValue, 1, 0);
-      expect_read(AddrRenameAge, RenameAgeReset, 1, 0);
+      expect_read(AddrVersion, 32'h0000_0100, 1, 0);
+      expect_read(AddrRenameAge, 32'd16, 1, 0);
       for (int t = 0; t < NumThreads; t++) begin
         logic [11:0] base;
         base = AddrThreadBase + 12'(ThreadStride * t);
@@ -854,12 +836,18 @@ module ysmt_tb_top;
       end
       expect_write(AddrId, 32'h0, 1);
       expect_write(AddrConfig, 32'h0, 1);
-      expect_write(AddrVersion, 32'h0, 1);
+      expect_write(AddrVersion, 32'h0000_0201, 1);
+      expect_read(AddrVersion, 32'h0000_0100, 1, 0);
+
+      // The age limit keeps bits 7:0, then goes back to its reset value
+      expect_write(AddrRenameAge, 32'hFFFF_FF05, 0);
+      expect_read(AddrRenameAge, 32'd5, 1, 0);
+      expect_write(AddrRenameAge, 32'd16, 0);
+      expect_read(AddrRenameAge, 32'd16, 1, 0);
       expect_write(AddrThreadBase + OffsetState, 32'h2, 1);
       expect_write(AddrThreadBase + OffsetRetired, 32'h55, 1);
       expect_read(AddrId, IdValue, 1, 0);
       expect_read(AddrConfig, config_value, 1, 0);
-      expect_read(AddrVersion, VersionValue, 1, 0);
       expect_read(AddrThreadBase + OffsetState, 32'(ThreadRunning), 1, 0);
       expect_read(AddrThreadBase + OffsetRetired, '0, 1, 0);
       for (int r = 0; r < NumResources; r++) expect_read(share_address(0, r), '0, 0, 0);

@@ -21,6 +21,7 @@ module tb_regs;
   localparam logic [11:0] ThreadIssued = 12'h14;
   localparam logic [11:0] ThreadReplayed = 12'h18;
   localparam logic [31:0] IdValue = 32'h5953_4D54;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
 
   logic clk;
   logic rst_n;
@@ -45,6 +46,7 @@ module tb_regs;
   logic [NumThreads-1:0][31:0] issued_count;
   logic [15:0] replay_threshold;
   logic [15:0] replay_decay;
+  rename_age_t rename_age;
 
   ysmt_regs dut (
       .clk_i           (clk),
@@ -69,7 +71,8 @@ module tb_regs;
       .retired_count_o   (retired_count),
       .issued_count_o    (issued_count),
       .replay_threshold_o(replay_threshold),
-      .replay_decay_o    (replay_decay)
+      .replay_decay_o    (replay_decay),
+      .rename_age_o      (rename_age)
   );
 
   initial clk = 1'b0;
@@ -224,8 +227,9 @@ module tb_regs;
     read_expect(AddrMode, 32'd0, 1'b0);
     read_expect(AddrReplayThreshold, 32'd24, 1'b0);
     read_expect(AddrReplayDecay, 32'd16, 1'b0);
-    read_expect(AddrVersion, 32'h0000_0100, 1'b0);
+    read_expect(AddrVersion, VersionValue, 1'b0);
     read_expect(AddrRenameAge, 32'd16, 1'b0);
+    check(rename_age == rename_age_t'(16), "rename age output at its reset value");
     for (int thread = 0; thread < NumThreads; thread++) begin
       read_expect(thread_addr(thread, ThreadStartLo), 32'd0, 1'b0);
       read_expect(thread_addr(thread, ThreadStartHi), 32'd0, 1'b0);
@@ -245,6 +249,7 @@ module tb_regs;
     write_expect(AddrMode, 32'hFFFF_FFFF, 1'b0);
     write_expect(AddrReplayThreshold, 32'hABCD_1234, 1'b0);
     write_expect(AddrReplayDecay, 32'h5678_9ABC, 1'b0);
+    write_expect(AddrRenameAge, 32'hFFFF_FF05, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       start_lo[thread] = $urandom();
       start_hi[thread] = $urandom();
@@ -254,6 +259,8 @@ module tb_regs;
     read_expect(AddrMode, 32'd1, 1'b0);
     read_expect(AddrReplayThreshold, 32'h0000_1234, 1'b0);
     read_expect(AddrReplayDecay, 32'h0000_9ABC, 1'b0);
+    read_expect(AddrRenameAge, 32'h0000_0005, 1'b0);
+    check(rename_age == rename_age_t'(5), "rename age output follows its register");
     check(mode_static && replay_threshold == 16'h1234 && replay_decay == 16'h9ABC,
           "mode and replay outputs follow their registers");
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -267,6 +274,22 @@ module tb_regs;
     end
     write_expect(AddrMode, 32'hFFFF_FFFE, 1'b0);
     read_expect(AddrMode, 32'd0, 1'b0);
+
+    // Check the limits of the rename age
+    write_expect(AddrRenameAge, 32'h0000_0000, 1'b0);
+    read_expect(AddrRenameAge, 32'd0, 1'b0);
+    check(rename_age == '0, "rename age output of zero");
+    write_expect(AddrRenameAge, 32'h1234_56FF, 1'b0);
+    read_expect(AddrRenameAge, 32'd255, 1'b0);
+    check(rename_age == rename_age_t'(255), "rename age output of 255");
+    write_expect(AddrRenameAge, 32'h0000_0101, 1'b0);
+    read_expect(AddrRenameAge, 32'd1, 1'b0);
+
+    // Refuse a limit of 2 and keep the old one
+    write_expect(AddrRenameAge, 32'h0000_0002, 1'b1);
+    write_expect(AddrRenameAge, 32'hFFFF_FF02, 1'b1);
+    read_expect(AddrRenameAge, 32'd1, 1'b0);
+    check(rename_age == rename_age_t'(1), "rename age output kept after a refused write");
     end_test("read_back");
   endtask
 
@@ -277,10 +300,11 @@ module tb_regs;
     apply_reset();
     write_expect(AddrId, 32'h1, 1'b1);
     write_expect(AddrConfig, 32'h1, 1'b1);
-    write_expect(AddrVersion, 32'h1, 1'b1);
+    write_expect(AddrVersion, 32'h0000_0203, 1'b1);
     read_expect(AddrId, IdValue, 1'b0);
     read_expect(AddrConfig, config_value(), 1'b0);
-    read_expect(AddrVersion, 32'h0000_0100, 1'b0);
+    read_expect(AddrVersion, VersionValue, 1'b0);
+    read_expect(AddrRenameAge, 32'd16, 1'b0);
     for (int thread = 0; thread < NumThreads; thread++) begin
       write_expect(thread_addr(thread, ThreadState), 32'h3, 1'b1);
       write_expect(thread_addr(thread, ThreadRetired), 32'h55, 1'b1);
