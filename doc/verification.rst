@@ -651,11 +651,13 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
 
-In the last run of the top-level tests (``make test``), no qualifying thread was
-passed over in more than three counted cycles in a row, in either mode. The
-longest wait of a qualifying thread in dynamic mode, with the cycles that are
-not counted, was 344 cycles (``mt_double_flush_last_reg_s22``). The summary of
-every test prints both figures per thread.
+Before the age guard, the longest wait of a qualifying thread in dynamic mode,
+with the cycles that are not counted, was 344 cycles
+(``mt_double_flush_last_reg_s22``). With the guard and its reset limit it is 9
+cycles in that test, and the longest run of passes of a thread under its ROB
+minimum was 16 against the bound of 19 (``fairness_missing_dynamic``), in the
+runs of these tests alone with ``dv/scripts/run_top.sh``. The summary of every
+test prints the figures per thread.
 
 The block counts these cover points, and a test that names one in
 ``+share_cover`` fails when it is never reached:

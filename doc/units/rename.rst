@@ -142,10 +142,9 @@ Test                                Figure                            Target
 
 In the last ``make test`` run without the guard the longest wait in
 ``mt_double_flush_last_reg_s22`` was 344 cycles, and the other four figures were
-4.000, 0.37%, 101.0% and 99.4%. In the
-rename cluster test the guard changes the choice only in the ``shares`` case,
-the one case whose threads have ROB minimums, so its reference of the thread
-choice must model the guard there.
+4.000, 0.37%, 101.0% and 99.4%. The reference of the thread choice in the rename cluster test models the guard,
+and its ``choice age`` cases run it with a ROB minimum of 32 and limits of 1,
+16, 255 and 0, and of 2 in static mode.
 
 Admission
 ---------
