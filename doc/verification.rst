@@ -1133,7 +1133,8 @@ engine as follows:
   only on LD or STA, and exceptions on any port.
 * Scheduler: the issue queues always report their full size free, no wakeup
   bus and no load status is driven, and no store leaves the store queue.
-* Registers: dynamic mode with the reset shares. Interrupts and the park,
+* Registers: dynamic mode with the reset shares. The age limit of the rename
+  choice, the interrupts and the park,
   wake, kill and start controls are free inputs in every cycle.
 
 From the timing tables of the interface, the first group of a thread can be

@@ -11,7 +11,8 @@ module ysmt_core_formal
     input fe_uop_t       [NumThreads-1:0][Width-1:0] fe_group_i,
     input cpl_t          [NumCplPorts-1:0]           cpl_i,
     input logic          [NumThreads-1:0]            irq_i,
-    input thread_ctrl_t  [NumThreads-1:0]            thread_ctrl_i
+    input thread_ctrl_t  [NumThreads-1:0]            thread_ctrl_i,
+    input rename_age_t                               rename_age_i
 );
 
   localparam int unsigned RowSeqW = SeqW - RobBankW;
@@ -74,6 +75,7 @@ module ysmt_core_formal
       .alu_port_load_i ('0),
       .wakeup_i        ('0),
       .mode_static_i   (1'b0),
+      .rename_age_i    (rename_age_i),
       .shares_i        (shares),
       .thread_state_i  (thread_state),
       .miss_throttled_i(miss_throttled),
