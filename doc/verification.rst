@@ -1175,19 +1175,24 @@ none.
 Run times
 ~~~~~~~~~
 
-The figures below were taken with ``bash scripts/formal.sh`` on an eight-core
-machine shared with other builds and layout runs, at a load average of 40 to
-60, so the wall-clock times are several times those of an idle machine. The
-process time is the CPU time of the proof as ``sby`` reports it.
+The machine was shared with other builds and layout runs, so the wall-clock
+times are well above those of an idle machine. The process time is the CPU
+time of the proof as ``sby`` reports it.
 
 ==================  ===========  ============  ===================================
 Proof               Wall clock   Process time  Result
 ==================  ===========  ============  ===================================
-``free_list_int``   609 s        68 s          PASS
-``free_list_fp``    579 s        65 s          PASS
-``regs_partition``  644 s        255 s         PASS at depth 4
-``retire_order``    1,876 s      210 s         PASS
+``free_list_int``   357 s        68 s          PASS
+``free_list_fp``    358 s        65 s          PASS
+``regs_partition``  239 s        284 s         PASS at depth 4
+``retire_order``    155 s        145 s         PASS
 ==================  ===========  ============  ===================================
+
+The free-list rows come from ``make formal`` in the last full run of
+``.ci/run`` on six cores, beside the other CI targets. The cluster rows come
+from ``bash scripts/formal.sh regs_partition retire_order`` on the current
+harness, which drives the age limit of the rename choice, on six cores of a
+shared machine (load average about 20).
 
 ``regs_partition`` runs at depth 4, because deeper runs do not finish. At
 depth 10 with ``yices`` the assertions of steps 0 to 3 passed and step 4, the
@@ -1197,9 +1202,7 @@ undecided after 6 minutes. The depth-4 run therefore checks the partition
 only from reset through the first groups in R1 and R2, before any entry
 reaches the reorder buffer, a commit, a restore or a walk-back. The partition
 of the full build under all of these is checked by its twin
-``RegisterPartition`` in every top-level test. The row above was measured with
-``bash scripts/formal.sh regs_partition`` at a load average of about 25 on
-eight cores. ``retire_order`` passed with a limit of
+``RegisterPartition`` in every top-level test. ``retire_order`` passed with a limit of
 3,600 s. The default limit of one proof is 1,200 s, so that the cluster
 proofs finish on a shared machine. A run of ``retire_order`` at depth 12 checked steps 0
 to 10 without a failure before its 900 s limit stopped it.
