@@ -659,9 +659,9 @@ Register                       Offset  Type  Fields
 A control write takes effect in the cycle after the APB access phase. Writing
 several control bits at once applies them in the order kill, start, park, wake.
 
-``ID`` and ``VERSION`` identify the engine. This release is 1.0, so ``VERSION``
-reads 0x00000100. ``RENAME_AGE`` resets to 16 and reads its value with zeros
-in bits 31:8. A write to it ignores bits 31:8. A write of the value 2 is
+``ID`` and ``VERSION`` identify the engine. ``VERSION`` gives major version 1
+and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16 and
+reads its value with zeros in bits 31:8. A write to it ignores bits 31:8. A write of the value 2 is
 answered with ``apb_pslverr_o`` and changes nothing, because with a limit of 2
 several aged threads can pass the thread at the rotating pointer four times in
 a row. The age guard describes its use.
