@@ -297,6 +297,19 @@ module ysmt_tb_top;
       .error_count_o(share_errors)
   );
 
+  // Cover points
+  ysmt_tb_cover u_cover (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .redirect_i   (redirect),
+      .issue_i      (issue),
+      .cpl_i        (cpl),
+      .load_status_i(load_status),
+      .flush_i      (flush),
+      .retire_i     (retire),
+      .status_i     (status)
+  );
+
   assign cpl = cpl_exec | cpl_lsu;
   assign irq = irq_q;
 
@@ -516,6 +529,16 @@ module ysmt_tb_top;
     int rate_max_pct;
     int two_apart;
     int storm_thread;
+    if (!$value$plusargs("replay_max_pct=%d", rate_max_pct) && $test$plusargs("replay_rate_report")) begin
+      if (!replay_counts_read || replay_issued_total == 0) begin
+        tb_fail("replay rate not measured: the counters were not read after a drain");
+      end else begin
+        $display("MEASURE replayed issues: %0d of %0d issues over threads %b, %0.2f%% (no target at these settings), REPLAY_THRESHOLD %0d, REPLAY_DECAY %0d",
+                 replay_replayed_total, replay_issued_total, active,
+                 100.0 * real'(replay_replayed_total) / real'(replay_issued_total),
+                 replay_threshold_read, replay_decay_read);
+      end
+    end
     if ($value$plusargs("replay_max_pct=%d", rate_max_pct)) begin
       real rate;
       if (!replay_counts_read || replay_issued_total == 0) begin
