@@ -1409,12 +1409,19 @@ Gate-level results
    ==================  ============================  ==================================================
    Target              Netlist at gate level         Result
    ==================  ============================  ==================================================
-   ``make gate-sim``   Whole engine, 639,755 cells   Not run, no netlist of the design of this release
-                                                     was available
-   ``make gate-x``     Whole engine, 639,755 cells   Not run, as above
+   ``make gate-sim``   Whole engine, 641,285 cells   Not run, see below
+   ``make gate-x``     Whole engine, 641,285 cells   Passed. The control outputs were known from the
+                                                     first cycle of reset, and 1,391 data and status
+                                                     bits were still unknown after 200 cycles
    ``make gate-sim``   ``ysmt_checkpoint``, 2,842    ``mt4_random`` passed, 2,098 cycles, 2,929 retire
                        cells, 11 macros              slots, after a testbench fix (see below)
    ==================  ============================  ==================================================
+
+The engine netlist comes from ``make synth-engine`` on the design with the age
+guard, before the ``RENAME_AGE`` register began to refuse a limit of 2, and
+was run with ``GATE_SYNTH`` naming its folder. Icarus compiled it in 460 s and
+simulated the 208 cycles in 215 s, in at most 7,433 MiB. The unknown data and
+status bits are not checked, and which bits they are has not been examined.
 
 The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
 syn/synth_engine.sh`` and was run with
@@ -1433,7 +1440,7 @@ with a load average of 40 to 65, and at most 887 MiB of memory.
 
 The whole engine has not been simulated at gate level. A Verilator build of the
 flat checkpoint netlist alone (``verilator --cc`` on the output of the
-flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 639,755
+flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 641,285
 cells of the engine would give about 600 MB of C++. That build has not been
 tried. A reduced run with eight spare registers of each class keeps four
 threads but shrinks only the free lists and busy tables (Synthesis and timing,

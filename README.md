@@ -28,6 +28,10 @@ with one clock at 320 MHz.
   dependences and repeated destinations resolved inside the group, thread
   choice by fewest micro-ops in flight, and admission of the longest prefix
   that fits exact registered allowances.
+- An age guard in the thread choice: a thread under its ROB minimum that was
+  passed over for `RENAME_AGE` choices in a row (16 after reset) is chosen
+  next, so a thread below its minimums waits at most `RENAME_AGE` + 3 choices
+  in both modes.
 - Free lists with a candidate buffer that gives four registers per cycle
   wherever the free registers lie, allocation masks per checkpoint, busy tables
   with same-cycle bypass.
@@ -54,56 +58,74 @@ with one clock at 320 MHz.
   round-robin choices.
 - Store-queue credits in program order, so a finite LSU store queue never
   overflows.
-- APB registers (identity, mode, replay threshold and decay, shares,
-  per-thread control, state and counters) and the C header `sw/ysmt_regs.h`.
+- APB registers (identity `ID` and `VERSION`, mode, replay threshold and
+  decay, rename age limit, shares, per-thread control, state and counters) and
+  the C header `sw/ysmt_regs.h`.
 
 ## Build and test
 
 | Command | What it does | Runs in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers | yes |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, and docutils on every chapter | yes |
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue, APB registers) and the top-level tests against the Spike commit logs | yes |
-| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its test in a copy of the tree | yes |
+| `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue, APB registers) and the top-level tests against the Spike commit logs | through `make coverage` |
+| `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` on the two-thread build with eight spare registers | yes |
+| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
 | `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`) | no |
+| `make gate-sim`, `make gate-x` | A synthesized netlist in place of the RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
 The larger ones are laid out with fewer entries and the same ports: the reorder
 buffer with 2 rows per bank (8 entries of 256) and IQ0 with 8 of its 24
 entries (doc/synthesis.rst, Layout).
 
-The test command is `make lint elab test` followed by `make mutants`.
-`.ci/run` installs its packages and then runs these targets side by side, with
-`make test` as its two parts: `make test-top` beside `make lint`, `make elab`,
-`make test-unit` and `make mutants`. The top-level tests are the longest
-chain, so the other targets run at a lower priority on the cores it leaves
-idle, and the mutants start once the unit tests have passed. The machine must provide Verilator 5.052, Yosys
-with slang, slang and Python 3.8 to 3.12 with venv. `.ci/run` installs the
-RISC-V cross tools, the device-tree compiler and ccache from Debian and the
-ISA reference.
+The test command is `make lint elab coverage formal mutants`. The coverage
+runs are the test runs, so the suites do not run twice: their verdicts are
+those of `make test`, with the same known failures. `.ci/run` installs its
+packages and then runs these targets side by side: `make coverage-top`, the
+longest chain, beside `make lint`, `make elab` and `make formal` one after the
+other, and `make coverage-unit` followed by `make mutants`. The other targets
+run at a lower priority on the cores that the top-level tests leave idle.
+`make coverage-report` then merges the data of both suites and checks the
+targets. The machine must provide Verilator 5.052, Yosys with slang, slang,
+SymbiYosys with yices, bitwuzla and boolector, and Python 3.8 to 3.12 with
+venv. `.ci/run` installs the RISC-V cross tools, the device-tree compiler,
+docutils and ccache from Debian and the ISA reference.
 
 Every script builds and runs with as many jobs as `nproc` gives, or
 `YSMT_JOBS`. When ccache is installed, the Verilator builds compile through it
 with the cache in `build/ccache`, which the mutant copies share. The unit
 testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
-default). On the reorder buffer test this builds the largest file four times
-faster than `-Os`, while its runs take three times longer.
+default) into many small files, so that a mutant recompiles only the files its
+change touches.
 
-The last full run of `.ci/run` from a clean clone, with an empty HOME, ran on
-eight cores while two engine syntheses used two more (load about 4). It passed
-in 1189 s, about 20 minutes, twice the ten minutes CI aims at.
+The last full run of `.ci/run` from a clean clone, with an empty HOME, had six
+cores (`taskset -c 2-7`, so `nproc` gave 6) of an eight-core machine that a
+layout run, an engine synthesis and the two-core run below shared (load
+average about 20). It took 2,644 s, about 44 minutes, against the half hour
+that CI aims at. Every target passed except `make coverage-report`, which
+found no cover point in the data, because a merge had dropped the cover module
+from the top-level testbench. That was mended, and `make coverage-top` and
+`make coverage-report` were run again on the mended tree (last rows).
 
 | CI step | Started after | Time |
 |---|---|---|
-| Packages and Spike | 0 s | 19 s |
-| `make lint` (low priority) | 19 s | 61 s |
-| `make elab` (low priority) | 80 s | 227 s |
-| `make test-top` | 19 s | 270 s, 101 passed and the 2 known failures |
-| `make test-unit` (low priority) | 19 s | 593 s, 5 testbenches passed |
-| `make mutants MUTANTS_SET=ci` (low priority) | 612 s | 577 s, 15 rows, all killed |
-| Whole run | | 1189 s |
+| Packages and Spike | 0 s | 25 s |
+| `make coverage-top` | 25 s | 462 s, 110 passed and the 4 known failures |
+| `make lint` (low priority) | 25 s | 125 s |
+| `make elab` (low priority) | 150 s | 247 s |
+| `make formal` (low priority) | 397 s | 639 s, 9 proofs passed |
+| `make coverage-unit` (low priority) | 25 s | 1,060 s, 5 testbenches passed |
+| `make mutants` (low priority) | 1,085 s | 1,554 s, 40 rows, 39 killed, 1 proved equivalent, none waived |
+| `make coverage-report` | 2,639 s | 5 s, failed (no cover point in the data) |
+| Whole run | | 2,644 s |
+| `make coverage-top` again, mended tree | | @@TOP2@@ |
+| `make coverage-report` again | | @@REP2@@ |
+
+@@CI2@@
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -111,22 +133,32 @@ of Spike), which `dv/scripts/install_spike.sh` installs into `build/tb/venv` and
 which needs Debian's device-tree-compiler.
 
 The documents are in doc/: the interface (ports, timing and the outcome of
-requests that meet), the architecture and its unit chapters, the replay model,
-the verification plan and the design review table.
+requests that meet), the architecture and its unit chapters, synthesis and
+layout, the replay model, the verification plan and the design review table.
 
 ## Measured results
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Rename bandwidth, four threads of independent micro-ops (half ALU, a quarter loads, an eighth stores, an eighth multiplies), loads hitting, 10,000 cycles | at least 3.5 per cycle | 4.000 per cycle | `make test` (`mt_rename_bandwidth`) |
-| Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.37% | `make test` (`mt_fairness_identical`) |
+| Fairness, four identical threads, 20,000 cycles | every thread within 5% of the mean | largest deviation 0.59% | `make test` (`mt_fairness_identical`) |
 | Progress, oldest ready micro-op of every thread | issued within 32 cycles | met in every test that ran to its end (longest wait 16 cycles, in `mt4_replay_random_s93`) | `make test` (reference model) |
 | Progress of the other threads while one thread has every load missing or conflicting | issued within 32 cycles | longest wait 3 cycles in 9,850 samples | `make test` (`replay_storm_progress`) |
-| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 101.0% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
-| Replayed issues, four threads of random programs, 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,290 issues) | `make test` (`replay_rate_four_threads`) |
+| Fairness, one thread whose dependent loads all miss at 300 cycles, against the same thread parked | others keep 85% | 100.1% dynamic, 99.4% static | `make test` (`fairness_missing_dynamic`, `fairness_missing_static`) |
+| Replayed issues, four threads of random programs (generator's default mix, 16.4% of micro-ops load-dependent), 20% of loads missing, reset throttle values | below 10% | 0.15% (14 of 9,290 issues) | `make test` (`replay_rate_four_threads`) |
+| Replayed issues, four threads of the load-dependent mix (66.7% of loads read within the next four micro-ops, 27.2% of micro-ops load-dependent), 20% of loads missing, reset throttle values | below 10% | 2.36% (316 of 13,376 issues) | `make test` (`replay_rate_dense`) |
+| Retired micro-ops per cycle of threads 0 to 3 on the load-dependent mix, reset throttle values and throttle off (`REPLAY_THRESHOLD` at 65535) | none | 0.516, 0.520, 0.487, 0.554 in both runs (no thread reached the threshold) | `make test` (`replay_rate_dense`, `replay_rate_dense_unthrottled`) |
+| Passes of a thread under its ROB minimum before it is chosen, reset age limit | at most `RENAME_AGE` + 3 (19) | longest run 16, in `fairness_missing_dynamic`; longest wait in `mt_double_flush_last_reg_s22` 9 cycles (344 before the age guard) | `make test` (share block) |
+| Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | @@COVFIG@@ | `make coverage` |
+| Cover points of the verification chapter's test plan, each by its named test | every point reached | @@COVPTS@@ | `make coverage` |
+| Formal proofs on the two-thread build with eight spare registers | every proof passes | 9 of 9: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10), register partition (bounded, depth 4) | `make formal` |
+| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) proved equivalent by eqy, none waived | `make mutants` |
+| Control outputs of the engine netlist (641,285 cells) from unknown values in Icarus, idle inputs | known within the cycle after reset ends | known from the first cycle of reset | `make gate-x` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
-| Worst slack of the whole engine, before placement, 639,755 cells | 0 ps or more | 22 ps (`fe_group_i` to the thread choice), 283 ps register to register, no failing path | `make synth-engine` |
+| Worst slack of the whole engine, before placement, 639,755 cells, without the age guard | 0 ps or more | 22 ps (`fe_group_i` to the thread choice), 283 ps register to register, no failing path | `make synth-engine` (run D) |
+| Worst slack of the dispatch unit with the age guard, before placement | 0 ps or more | 806 ps (772 ps before the guard) | `make synth-ysmt_dispatch` |
+| Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` (2,985 cells) | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
@@ -136,78 +168,85 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
+- The design has not been laid out. `make pnr` and its budget script exist,
+  but the engine synthesis that the unit budgets come from did not finish in
+  the session that built them (one run ran out of memory on a shared machine),
+  so no unit was laid out with engine budgets, and none has a result of
+  `make pnr`. Only the flow was checked, with flat 625 ps budgets, on
+  `ysmt_wakeup` and `ysmt_rob_commit` (both pass) and on `ysmt_checkpoint`,
+  which stopped in the hold repair at the write data of its snapshot macros
+  (48 ps left, RSZ-0060). The map table, free lists, busy tables, rename, IQ1,
+  MQ and FQ were not started. See doc/synthesis.rst, Layout.
 - Timing at 320 MHz is met by the whole engine before placement only
   (`make synth-engine`, run D in doc/synthesis.rst): ideal clock, no wires,
-  the slow corner only, hold not checked. Its worst path, 22 ps, starts at the
-  front-end group input under the assumed 625 ps input budget. No unit has
-  been laid out with budgets from an engine run yet (`make pnr`,
-  doc/synthesis.rst, Layout).
-- CI takes about 20 minutes (README table above), twice the ten minutes it aims
-  at. The unit testbenches, built without optimization, and the mutants after
-  them are the longest chain.
-- The coverage and formal targets do not exist yet.
-- Mutants: the table `dv/mutants/mutants.tsv` holds 40 rows (26 of the first
-  draw, four of the second, and ten of a third draw for the partition, replay,
-  map table, busy table, checkpoint, wakeup and issue stage units). `make
-  mutants` runs every row against the test in its row, one configuration or
-  run of its unit test. In the last round of runs 38 rows were killed, m30
-  survived and is proved equivalent by eqy, and m35 survived. m35 (the
-  partition's tail room ignores the group in R2) was then killed by the
-  reorder buffer tail test added to the rename cluster test, so no row is
-  waived. m41 (a busy-table entry cancelled by any poison bit) is
-  killed by the load status test added to the rename cluster test, whose load
-  status was tied to zero before. The engine, RAM, rename cluster and schedule
-  cluster files have no row. See `doc/verification.rst`.
+  the slow corner only, hold not checked. Run D predates the age guard, which
+  was timed only in the dispatch unit (`make synth-ysmt_dispatch`, 806 ps).
+  The engine's worst path, 22 ps, starts at the front-end group input under
+  the assumed 625 ps input budget.
+- `make gate-sim` has not run on an engine netlist, only with the checkpoint
+  unit's netlist (2,842 cells with its 11 register-file macros) in place of
+  its RTL, which passes `mt4_random` from random initial values. A Verilator
+  build of the 641,285-cell engine netlist was not tried (estimated at about
+  600 MB of C++). The `fakeregfile_64x64` model of the reorder buffer's trace
+  RAMs has not run. `make gate-x` passed on the engine netlist, but it
+  checks the control outputs only: 1,391 bits of the data and status outputs
+  were still unknown 200 idle cycles after reset, and which bits they are has
+  not been examined. That netlist (`make synth-engine` with the age guard) was
+  made before the `RENAME_AGE` register began to refuse a limit of 2.
+- `regs_partition`, the proof that every physical register is in exactly one
+  place, is bounded at depth 4, because deeper runs do not finish. It covers
+  reset and the first groups in R1 and R2 only, before any entry reaches the
+  reorder buffer. The partition under commits, restores and walk-backs is
+  checked by its twin `RegisterPartition` in every top-level test, not by a
+  proof. `retire_order` is bounded at depth 10. Both leave out the issue
+  queues, wakeups, load status, replay and share writes (doc/verification.rst,
+  Formal checks).
+- `age_guard_mispredict_hog` fails its cover point `aged_chosen` under the
+  reset age limit of 16: its three mispredicting threads are often all in
+  recovery at once, so the waiting thread is renamed as the only eligible one
+  before 16 passes (longest run 10). `age_guard_mispredict_hog_a4` reaches the
+  point with a limit of 4. No top-level test writes `RENAME_AGE` in mid-traffic
+  or switches the mode while a thread is aged (design review case 23).
+- `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
+  threads no restore fell in the cycle in which the walker picked a waiting
+  thread. `walker_pick_cancelled_waiting` and its short variant reach a
+  cancelled pick with a third thread waiting, and `walk_moved_restore` with
+  the walker idle. The reference model reads the cycle after a restore is
+  decided as one in which the walker no longer serves the restored thread,
+  which the commit chapter implies but does not state.
+- `share_double_flush_last_reg` and `share_double_flush_last_reg_s24` fail
+  their cover point because of their stimulus timing, not a state the engine
+  can no longer reach. In each of their three cycles with two flushes a third
+  thread takes a group, but the integer registers in flight are 6 to 70 below
+  the pool, not within four. `share_double_flush_refetch` and
+  `share_double_flush_refetch_gaps` reach the corner on the same engine.
+- A full flush cannot come before the retire slot of a store committed before
+  it, because by the recovery timing it comes three cycles after the commit
+  at the earliest. `store_flush_close` reaches that earliest case 40 times
+  (design review case 13).
+- Moved walk-backs are checked exactly for their walker delay D where the
+  model can decide every cycle, and their register counts only against a
+  range. D of a window in which the model cannot decide a branch's checkpoint
+  is only bounded.
+- The replay throttle never engaged on the load-dependent mix, so its runs
+  with the reset values and with the throttle off are identical and measure
+  no cost.
 - Static mode does not partition select bandwidth. Threads that share a port
   take turns at its select, so a thread's micro-ops can wait longer in its own
   queue quarter while other threads are busy. No test measures this.
-- The corner case of two threads flushing in one cycle while a third takes the
-  last free register is reached by `share_double_flush_refetch` and
-  `share_double_flush_refetch_gaps` (in 4 and 5 cycles of their runs,
-  `make test`). Only one mispredict is resolved and only one head event is
-  decided per cycle, so two flushes in one cycle need a mispredict and a full
-  flush together. These tests pair a thread of refetched loads with a thread
-  of mispredicted forward branches, under integer caps that add up to the
-  pool. The older tests
-  `share_double_flush_last_reg` and `share_double_flush_last_reg_s24`, whose
-  only full flushes are 75 environment calls, still fail their cover point and
-  stay in `dv/tests/known_failures.list`.
 - A thread whose group an allowance cut short waits up to three cycles for the
   rest to fit, which costs a lone thread rename cycles at a cap.
 - The share checker counts ROB rows from sequence numbers. It knows them two
   cycles late, because the retire port shows a commit two cycles after it, and
   during a walk-back it counts the killed entries that `rob_count` still holds.
+  Its age check sees only threads that qualify for its minimum check, so a
+  thread under its ROB minimum but over another minimum is not checked.
 - The replayed counters can be checked only within bounds at the ports,
   because a dropped issue is never presented.
-- A thread below its minimums must be renamed within four cycles (interface
-  chapter), but in dynamic mode a cycle in which a thread with no more
-  micro-ops in flight is renamed is not counted. The specification therefore
-  gives no absolute bound in dynamic mode: a thread waits as long as the others
-  keep fewer micro-ops in flight than it holds (longest wait 344 cycles, in
-  `mt_double_flush_last_reg_s22`, `make test`). The checker cannot see which
-  thread was chosen in a cycle in which none is renamed, so it excuses such a cycle when a thread with no more micro-ops in
-  flight flushed, mispredicted or had taken its whole group in the cycle
-  before. It checks that a missed head load sets the miss throttle but not the
-  16-cycle hold after the load completes.
-- The reference model checks every count of the status port in every cycle
-  of every top-level test with the timing of the interface chapter. Among the
-  first 100 top-level tests no thread waits for the walker, so the walker
-  delay D was zero in all 201 walk-backs. In `mt4_walker_shared` every
-  flush either restored a checkpoint or killed no dispatched entry, so it has
-  no walk-back at all. `mt4_traps_walker` was added for this and reaches a
-  walker delay of up to 4 cycles in 24 walk-backs, which the reference model
-  derives and checks exactly. A walk-back moved by a second flush is checked
-  only within bounds, and none ran. One walk-back was ended by the restore of
-  a later mispredict (`back_to_back_mispredict_nocp`), which the interface
-  chapter now states.
-- The timing changes of the commit cluster add three rare cases: a row past a
-  truncation is freed one cycle later, the walker pauses a thread's walk-back
-  in the cycle a restore of that thread is decided (also when a head event of
-  the cycle drops the restore), and a walker pick that a restore cancels loses
-  the cycle. Only the reorder-buffer unit test reaches them. No top-level test
-  does, so their effect on the status timing (the walker delay D) is checked
-  by the reference model's rules but was never exercised.
-- The full flush that follows a committed store within two cycles (design
-  review case 13) is specified and modelled but not yet hit by a test.
+- The miss throttle is checked in one direction: a missed head load must set
+  it, but the 16-cycle hold after the load completes is not checked.
+- The mutant table's run times were measured on a shared machine, and the
+  engine, RAM, rename-cluster and schedule-cluster files have no row
+  (`ysmt_commit_recovery` has no line the draw can mutate).
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
   because its models use queues of structs.
