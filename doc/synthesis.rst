@@ -53,23 +53,23 @@ the totals, the worst paths and the cells of every unit.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============  ============
-   Figure                              Run A         Run B         Run C         Run D
-   ==================================  ============  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633       639,755
-   Register-file macros                23            23            23            23
-   Flops                               53,447        54,834        54,970        54,970
-   Area, macros included (um^2)        80,243        82,594        82,643        82,773
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps
-   Failing endpoints of the 5,000      1,487         1,555         68            0
+   ==================================  ============  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D         Run E
+   ==================================  ============  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285
+   Register-file macros                23            23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970        55,018
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0             0
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s
-   Timing run time                     1,333 s       1,759 s       1,068 s       829 s
-   ==================================  ============  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s
+   ==================================  ============  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
@@ -81,12 +81,22 @@ Each column is one run of ``make synth-engine`` on a different design:
   event off the recovery paths, the log trim without the pop, the registered
   row release and the registered head rows). It does not have the walker
   thread picked from registers or the replay counter margins.
-* Run D is the design of this release, with every timing change of the
-  architecture chapter. It meets 3.125 ns before placement on every path.
+* Run D has every timing change of the architecture chapter. It meets
+  3.125 ns before placement on every path.
+* Run E adds the age guard of the thread choice and the ``VERSION`` and
+  ``RENAME_AGE`` registers, but not the refusal of a limit of 2, which came
+  after it. It meets 3.125 ns before placement on every path.
 
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
-so Yosys had well under one core. Run D had a lightly loaded machine. The peak memory was 2,300 MiB in synthesis
+so Yosys had well under one core. Run D had a lightly loaded machine, and run E
+a machine at a load of 20 to 60. The peak memory was 2,300 MiB in synthesis
 and 2,800 MiB in timing.
+
+In run E the worst path runs from ``mode_static_q`` of the registers through
+the allowances of the partition unit to the rotating pointer of the thread
+choice (``rotate_q``), with 97 ps of slack. The age guard's own flops
+(``passable_q``) have 196 ps. The worst input path, with 100 ps, runs from
+``fe_group_i`` to the same pointer.
 
 .. table:: Ten worst register-to-register paths of run B
 

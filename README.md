@@ -156,8 +156,7 @@ layout, the replay model, the verification plan and the design review table.
 | Control outputs of the engine netlist (641,285 cells) from unknown values in Icarus, idle inputs | known within the cycle after reset ends | known from the first cycle of reset | `make gate-x` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
-| Worst slack of the whole engine, before placement, 639,755 cells, without the age guard | 0 ps or more | 22 ps (`fe_group_i` to the thread choice), 283 ps register to register, no failing path | `make synth-engine` (run D) |
-| Worst slack of the dispatch unit with the age guard, before placement | 0 ps or more | 806 ps (772 ps before the guard) | `make synth-ysmt_dispatch` |
+| Worst slack of the whole engine with the age guard, before placement, 641,285 cells | 0 ps or more | 97 ps (`MODE` register through the partition to the thread choice), 100 ps from an input, no failing path | `make synth-engine` (run E) |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` (2,985 cells) | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
@@ -178,11 +177,10 @@ are listed in `dv/tests/known_failures.list` and below.
   (48 ps left, RSZ-0060). The map table, free lists, busy tables, rename, IQ1,
   MQ and FQ were not started. See doc/synthesis.rst, Layout.
 - Timing at 320 MHz is met by the whole engine before placement only
-  (`make synth-engine`, run D in doc/synthesis.rst): ideal clock, no wires,
-  the slow corner only, hold not checked. Run D predates the age guard, which
-  was timed only in the dispatch unit (`make synth-ysmt_dispatch`, 806 ps).
-  The engine's worst path, 22 ps, starts at the front-end group input under
-  the assumed 625 ps input budget.
+  (`make synth-engine`, run E in doc/synthesis.rst): ideal clock, no wires,
+  the slow corner only, hold not checked. Its worst path, 97 ps, runs from the
+  `MODE` register through the partition unit to the thread choice. Run E was
+  made before the `RENAME_AGE` register began to refuse a limit of 2.
 - `make gate-sim` has not run on an engine netlist, only with the checkpoint
   unit's netlist (2,842 cells with its 11 register-file macros) in place of
   its RTL, which passes `mt4_random` from random initial values. A Verilator
