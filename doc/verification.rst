@@ -1553,12 +1553,12 @@ reached it, and the count in the named test.
 Coverage figures
 ~~~~~~~~~~~~~~~~
 
-The last run of the coverage build passed every unit testbench and 101 of the
-103 top-level tests, with the two known failures of the share block. It ran as
-``bash scripts/coverage.sh unit`` and ``bash scripts/coverage.sh top`` with
-``YSMT_JOBS=3`` on a machine shared with other builds, followed by
-``make coverage-report``. Lines reached 99.7% and branches 99.5%, so the target
-is met, and no unit is below 90%.
+The last coverage run passed every unit testbench and 110 of the 114
+top-level tests, with the four listed known failures. Its unit data come from
+the last full run of ``.ci/run`` and its top-level data from
+``make coverage-top`` run again after a merge had dropped the cover module
+from the testbench, followed by ``make coverage-report``. Lines reached 99.7%
+and branches 99.5%, so the target is met, and no unit is below 90%.
 
 .. table:: Line and branch coverage of the RTL (``make coverage``)
 
@@ -1568,19 +1568,19 @@ is met, and no unit is below 90%.
    ``ysmt_busy_table.sv``       31/31 (100.0%)       38/38 (100.0%)       0
    ``ysmt_checkpoint.sv``       35/36 (97.2%)        40/41 (97.6%)        0
    ``ysmt_commit_recovery.sv``  12/12 (100.0%)       12/12 (100.0%)       2
-   ``ysmt_dispatch.sv``         297/298 (99.7%)      336/337 (99.7%)      0
+   ``ysmt_dispatch.sv``         333/334 (99.7%)      378/380 (99.5%)      0
    ``ysmt_engine.sv``           18/18 (100.0%)       2/2 (100.0%)         0
    ``ysmt_free_list.sv``        119/119 (100.0%)     140/140 (100.0%)     7
    ``ysmt_issue_queue.sv``      263/263 (100.0%)     296/296 (100.0%)     0
    ``ysmt_issue_stage.sv``      25/25 (100.0%)       32/32 (100.0%)       0
    ``ysmt_map_table.sv``        31/31 (100.0%)       44/44 (100.0%)       0
    ``ysmt_partition.sv``        181/181 (100.0%)     210/212 (99.1%)      0
-   ``ysmt_pkg.sv``              -                    -                    0
+   ``ysmt_pkg.sv``              no points            no points            0
    ``ysmt_ram_1r1w.sv``         6/6 (100.0%)         8/8 (100.0%)         0
    ``ysmt_recovery.sv``         275/275 (100.0%)     305/305 (100.0%)     10
-   ``ysmt_regs.sv``             105/106 (99.1%)      123/124 (99.2%)      0
+   ``ysmt_regs.sv``             114/115 (99.1%)      133/134 (99.3%)      0
    ``ysmt_rename.sv``           200/200 (100.0%)     227/227 (100.0%)     0
-   ``ysmt_rename_dispatch.sv``  26/26 (100.0%)       31/31 (100.0%)       0
+   ``ysmt_rename_dispatch.sv``  30/30 (100.0%)       37/37 (100.0%)       0
    ``ysmt_replay.sv``           98/99 (99.0%)        111/114 (97.4%)      0
    ``ysmt_retire.sv``           93/93 (100.0%)       110/110 (100.0%)     0
    ``ysmt_rob.sv``              292/292 (100.0%)     322/322 (100.0%)     5
@@ -1588,7 +1588,7 @@ is met, and no unit is below 90%.
    ``ysmt_schedule.sv``         7/7 (100.0%)         7/7 (100.0%)         0
    ``ysmt_select.sv``           28/28 (100.0%)       31/31 (100.0%)       0
    ``ysmt_wakeup.sv``           57/59 (96.6%)        60/62 (96.8%)        0
-   Total                        2345/2352 (99.7%)    2657/2670 (99.5%)
+   Total                        2394/2401 (99.7%)    2715/2729 (99.5%)
    ===========================  ===================  ===================  ========
 
 The lines not hit are the ``default`` arms of ``uop_port`` in
@@ -1607,47 +1607,47 @@ reachability, and no test was added for them.
    ========================================  =======  =====  ==================================  ======
    Cover point                               Count    Tests  Named test                          In it
    ========================================  =======  =====  ==================================  ======
-   ``commit_and_mispredict``                   10743     90  ``mispredict_long_run``                 89
-   ``completion_and_flush``                        0      0  ``data_loops_mispredict``                0
-   ``cut_fp_regs``                               334     13  ``share_small_caps_mt4``                39
-   ``cut_fq``                                   8708    103  ``mt_eligibility_fq``                 3296
-   ``cut_int_regs``                            13648     27  ``last_free_registers``                  4
-   ``cut_iq0``                                 11643     81  ``share_small_caps_mt4``               154
-   ``cut_iq1``                                  1306     27  ``div_behind_mul``                      47
-   ``cut_mq``                                   2596     43  ``share_small_caps_mt4``               132
-   ``cut_rob``                                    87      5  ``share_small_caps_mt4``                60
-   ``cut_second_branch``                       18242     55  ``checkpoint_exhaustion``              321
-   ``cut_serialize``                            8305    103  ``serial_commit_wait_dynamic``        1606
+   ``commit_and_mispredict``                   12427    101  ``mispredict_long_run``                 89
+   ``completion_and_flush``                      263      1  ``data_loops_cpl_in_flush``            263
+   ``cut_fp_regs``                               372     16  ``share_small_caps_mt4``                39
+   ``cut_fq``                                  10054    114  ``mt_eligibility_fq``                 3830
+   ``cut_int_regs``                            13931     30  ``last_free_registers``                  4
+   ``cut_iq0``                                 15678     91  ``share_small_caps_mt4``               151
+   ``cut_iq1``                                  2654     33  ``div_behind_mul``                      47
+   ``cut_mq``                                   3101     46  ``share_small_caps_mt4``               130
+   ``cut_rob``                                    97      6  ``share_small_caps_mt4``                63
+   ``cut_second_branch``                       21130     63  ``checkpoint_exhaustion``              321
+   ``cut_serialize``                            9222    114  ``serial_commit_wait_dynamic``        1606
    ``cut_store_credits``                          32      4  ``store_stream_credits``                17
-   ``divide_beside_multiply``                    677     47  ``mt4_muldiv``                          14
-   ``fp_regs_at_cap``                           6802     13  ``share_small_caps_mt4``               152
-   ``full_flush_after_store_commit``             289      4  ``store_then_full_flush``                5
-   ``int_pool_full``                           16321      6  ``share_double_flush_refetch``         752
-   ``int_regs_at_cap``                         84257     28  ``share_double_flush_refetch``       13822
-   ``load_status_killed``                       5783     71  ``replay_killed_status``                 4
-   ``mispredict_no_checkpoint_walker_busy``        0      0  ``mt4_walker_shared``                    0
-   ``mispredict_no_checkpoint_walker_idle``       18      5  ``head_mispredict_nocp``                 4
-   ``mispredict_older_second``                   170     33  ``mispredict_long_run_s12``             32
-   ``mispredict_r1_r2``                         3536     70  ``back_to_back_mispredict_cp``         320
-   ``redirect_mispredict``                     64573     98  ``data_loops_mispredict``              318
-   ``redirect_refetch``                          606      7  ``share_double_flush_refetch``         295
+   ``divide_beside_multiply``                    785     53  ``mt4_muldiv``                          14
+   ``fp_regs_at_cap``                           6952     15  ``share_small_caps_mt4``               186
+   ``full_flush_after_store_commit``             329      5  ``store_then_full_flush``                5
+   ``int_pool_full``                           16320      5  ``share_double_flush_refetch``         752
+   ``int_regs_at_cap``                         86071     29  ``share_double_flush_refetch``       13822
+   ``load_status_killed``                       6175     74  ``replay_killed_status``                 4
+   ``mispredict_no_checkpoint_walker_busy``       26      3  ``walk_moved_restore``                   2
+   ``mispredict_no_checkpoint_walker_idle``      151      9  ``head_mispredict_nocp``                 4
+   ``mispredict_older_second``                   476     42  ``mispredict_long_run_s12``             32
+   ``mispredict_r1_r2``                         4013     81  ``back_to_back_mispredict_cp``         320
+   ``redirect_mispredict``                    111260    109  ``data_loops_mispredict``              318
+   ``redirect_refetch``                          607      8  ``share_double_flush_refetch``         295
    ``redirect_resume``                             1      1  ``mt_kill_start``                        1
    ``redirect_stop``                               1      1  ``mt_kill_start``                        1
-   ``redirect_trap``                             191      8  ``traps``                                6
+   ``redirect_trap``                             615     14  ``traps``                                6
    ``reset_full_pipeline``                         4      4  ``reset_mid_traffic``                    1
-   ``share_above_lowered_cap``                  5962     23  ``share_limits_applied``               285
-   ``share_checkpoint_exhaustion``                17      2  ``share_checkpoint_exhaustion``         16
+   ``share_above_lowered_cap``                  7843     25  ``share_limits_applied``               285
+   ``share_checkpoint_exhaustion``                16      2  ``share_checkpoint_exhaustion``         15
    ``share_double_flush_last_reg``                 9      2  ``share_double_flush_refetch``           4
    ``share_lent_wake``                             1      1  ``share_lent_wake``                      1
-   ``share_miss_throttle``                     82015     25  ``fairness_missing_dynamic``         19662
+   ``share_miss_throttle``                     92953     27  ``fairness_missing_dynamic``         19665
    ========================================  =======  =====  ==================================  ======
 
-Two cover points were not reached, so the run fails. A completion in the
-cycle of the flush that kills it (``completion_and_flush``) is never presented,
-because the execution model drops the completion of a micro-op that the flush
-of the same cycle kills. A mispredict on a branch without a checkpoint while
-another walk is pending (``mispredict_no_checkpoint_walker_busy``) was not seen
-in any test, ``mt4_walker_shared`` included, and why was not found yet.
+Every cover point was reached by its named test. The two that were missing at
+first are reached by ``data_loops_cpl_in_flush``, in which the execution model
+presents the completions of micro-ops that the flush of the same cycle kills
+(``+cpl_in_flush``), as the interface allows in F, and by
+``walk_moved_restore``, whose older mispredicts without a checkpoint come while
+a walk is pending.
 
 The cost of the instrumentation was measured on the reorder buffer test, whose
 nine runs took 60.2 s of CPU time instrumented and 54.0 s plain, 11% more, as

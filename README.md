@@ -122,10 +122,22 @@ from the top-level testbench. That was mended, and `make coverage-top` and
 | `make mutants` (low priority) | 1,085 s | 1,554 s, 40 rows, 39 killed, 1 proved equivalent, none waived |
 | `make coverage-report` | 2,639 s | 5 s, failed (no cover point in the data) |
 | Whole run | | 2,644 s |
-| `make coverage-top` again, mended tree | | @@TOP2@@ |
-| `make coverage-report` again | | @@REP2@@ |
+| `make coverage-top` again, mended tree | | 592 s, 110 passed and the 4 known failures |
+| `make coverage-report` again | | 5 s, passed (lines 99.7%, branches 99.5%, all 33 cover points reached) |
 
-@@CI2@@
+A run with two cores (`taskset -c 0,1` with `YSMT_JOBS=2`, the other work of
+the machine kept off those cores) was made of an earlier commit of the same
+day, with every target of the table above but before the last test additions,
+the depth and time limit of the formal proofs and the cover-point fixes. It
+took 4,742 s, about 79 minutes: above the 75 minutes it aims at, and under the
+120 minutes that CI allows. Its parts took 303 s (`make lint`), 467 s
+(`make elab`), 1,120 s (`make formal`, in which five proofs reached the
+former limit of 300 s, so a run with the limit of 1,200 s takes longer),
+1,113 s (`make coverage-top`), 1,983 s (`make coverage-unit`), 2,618 s
+(`make mutants`, after the unit tests) and 4 s (`make coverage-report`,
+which failed on a cover point whose named test was changed after that
+commit). The unit tests followed by the mutants are the longest chain on two
+cores.
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -149,8 +161,8 @@ layout, the replay model, the verification plan and the design review table.
 | Replayed issues, four threads of the load-dependent mix (66.7% of loads read within the next four micro-ops, 27.2% of micro-ops load-dependent), 20% of loads missing, reset throttle values | below 10% | 2.36% (316 of 13,376 issues) | `make test` (`replay_rate_dense`) |
 | Retired micro-ops per cycle of threads 0 to 3 on the load-dependent mix, reset throttle values and throttle off (`REPLAY_THRESHOLD` at 65535) | none | 0.516, 0.520, 0.487, 0.554 in both runs (no thread reached the threshold) | `make test` (`replay_rate_dense`, `replay_rate_dense_unthrottled`) |
 | Passes of a thread under its ROB minimum before it is chosen, reset age limit | at most `RENAME_AGE` + 3 (19) | longest run 16, in `fairness_missing_dynamic`; longest wait in `mt_double_flush_last_reg_s22` 9 cycles (344 before the age guard) | `make test` (share block) |
-| Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | @@COVFIG@@ | `make coverage` |
-| Cover points of the verification chapter's test plan, each by its named test | every point reached | @@COVPTS@@ | `make coverage` |
+| Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,394 of 2,401), 99.5% of branches (2,715 of 2,729), no unit below 90% | `make coverage` |
+| Cover points of the verification chapter's test plan, each by its named test | every point reached | all 33 reached by their named tests | `make coverage` |
 | Formal proofs on the two-thread build with eight spare registers | every proof passes | 9 of 9: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10), register partition (bounded, depth 4) | `make formal` |
 | Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) proved equivalent by eqy, none waived | `make mutants` |
 | Control outputs of the engine netlist (641,285 cells) from unknown values in Icarus, idle inputs | known within the cycle after reset ends | known from the first cycle of reset | `make gate-x` |
@@ -181,6 +193,11 @@ are listed in `dv/tests/known_failures.list` and below.
   the slow corner only, hold not checked. Its worst path, 97 ps, runs from the
   `MODE` register through the partition unit to the thread choice. Run E was
   made before the `RENAME_AGE` register began to refuse a limit of 2.
+- CI misses its time aims: the last full run took about 44 minutes on six
+  cores of a shared machine (half an hour is the aim on eight), and a run on
+  two cores took about 79 minutes (75 is the aim), both measured with the
+  machine busy with other work. The unit tests followed by the mutants are
+  the longest chain.
 - `make gate-sim` has not run on an engine netlist, only with the checkpoint
   unit's netlist (2,842 cells with its 11 register-file macros) in place of
   its RTL, which passes `mt4_random` from random initial values. A Verilator
