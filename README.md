@@ -117,7 +117,7 @@ from the top-level testbench. That was mended, and `make coverage-top` and
 | `make coverage-top` | 25 s | 462 s, 110 passed and the 4 known failures |
 | `make lint` (low priority) | 25 s | 125 s |
 | `make elab` (low priority) | 150 s | 247 s |
-| `make formal` (low priority) | 397 s | 639 s, 9 proofs passed |
+| `make formal` (low priority) | 397 s | 639 s, 9 proofs passed (the two cluster proofs were run again after their harness began to drive the age limit, and passed) |
 | `make coverage-unit` (low priority) | 25 s | 1,060 s, 5 testbenches passed |
 | `make mutants` (low priority) | 1,085 s | 1,554 s, 40 rows, 39 killed, 1 proved equivalent, none waived |
 | `make coverage-report` | 2,639 s | 5 s, failed (no cover point in the data) |
@@ -126,8 +126,8 @@ from the top-level testbench. That was mended, and `make coverage-top` and
 | `make coverage-report` again | | 5 s, passed (lines 99.7%, branches 99.5%, all 33 cover points reached) |
 
 A run with two cores (`taskset -c 0,1` with `YSMT_JOBS=2`, the other work of
-the machine kept off those cores) was made of an earlier commit of the same
-day, with every target of the table above but before the last test additions,
+the machine kept off those cores) was made of an earlier commit, with every
+target of the table above but before the last test additions,
 the depth and time limit of the formal proofs and the cover-point fixes. It
 took 4,742 s, about 79 minutes: above the 75 minutes it aims at, and under the
 120 minutes that CI allows. Its parts took 303 s (`make lint`), 467 s
