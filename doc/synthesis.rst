@@ -588,8 +588,7 @@ cells and macros.
                                                   out
    ``ysmt_rob``          2 rows         19,857    Not laid
                                                   out
-   ``ysmt_rob_commit``   Full           2,985     Not laid
-                                                  out
+   ``ysmt_rob_commit``   Full           2,985     451          389      98       467      38       0     40
    ``ysmt_issue_queue``  IQ0, 8         20,353    Not laid
                          entries                  out
    ``ysmt_recovery``     Full           12,868    Not laid
@@ -604,8 +603,12 @@ cells and macros.
 
 The cell counts come from the synthesis step of the flow
 (``PNR_TARGET=synth PNR_UNIT=<unit> make pnr``), which maps with the flow's own
-ABC script and buffers, so they are higher than those of the engine run. No
-unit has been laid out with budgets from an engine run yet. The other units
+ABC script and buffers, so they are higher than those of the engine run. The
+budgets come from engine run E. ``ysmt_rob_commit`` passed: every net routed,
+no router DRC violation and no negative slack at either corner, on three cores
+of a machine at a load of about 20 (peak memory 2.3 GB). The partition run was
+still in the flow when these results were written, and the other units of the
+table were not started. The other units
 (the map table, the free lists, the busy tables, rename, the other queues,
 retire, the issue stage, the registers and the thread choice of
 ``ysmt_dispatch``) have not been synthesized by the flow.

@@ -169,7 +169,8 @@ layout, the replay model, the verification plan and the design review table.
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
 | Worst slack of the whole engine with the age guard, before placement, 641,285 cells | 0 ps or more | 97 ps (`MODE` register through the partition to the thread choice), 100 ps from an input, no failing path | `make synth-engine` (run E) |
-| Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` (2,985 cells) | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
+| Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
+| Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
 
@@ -179,15 +180,17 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- The design has not been laid out. `make pnr` and its budget script exist,
-  but the engine synthesis that the unit budgets come from did not finish in
-  the session that built them (one run ran out of memory on a shared machine),
-  so no unit was laid out with engine budgets, and none has a result of
-  `make pnr`. Only the flow was checked, with flat 625 ps budgets, on
-  `ysmt_wakeup` and `ysmt_rob_commit` (both pass) and on `ysmt_checkpoint`,
-  which stopped in the hold repair at the write data of its snapshot macros
-  (48 ps left, RSZ-0060). The map table, free lists, busy tables, rename, IQ1,
-  MQ and FQ were not started. See doc/synthesis.rst, Layout.
+- The design is laid out in part only. With budgets from engine run E, only
+  `ysmt_rob_commit` has been laid out (`make pnr`, pass). The engine
+  synthesis that the budgets come from finished late, after a first run ran
+  out of memory on a shared machine, so the other units were not laid out:
+  the partition run was still in the flow, and the reorder buffer (2 rows per
+  bank), IQ0 (8 entries), recovery, replay, checkpoint, registers, retire,
+  issue stage, wakeup, dispatch, map table, free lists, busy tables, rename,
+  IQ1, MQ and FQ were not started. With flat budgets the flow passed on
+  `ysmt_wakeup` and `ysmt_rob_commit`, and `ysmt_checkpoint` stopped in the
+  hold repair at the write data of its snapshot macros (48 ps left, RSZ-0060).
+  See doc/synthesis.rst, Layout.
 - Timing at 320 MHz is met by the whole engine before placement only
   (`make synth-engine`, run E in doc/synthesis.rst): ideal clock, no wires,
   the slow corner only, hold not checked. Its worst path, 97 ps, runs from the
