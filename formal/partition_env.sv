@@ -258,7 +258,8 @@ module partition_env
       .fp_room_o       (fp_room),
       .store_room_o    (store_room),
       .queue_room_o    (queue_room),
-      .sq_tail_o       (sq_tail)
+      .sq_tail_o       (sq_tail),
+      .rob_minimum_o   ()
   );
 
   // Occupancy of every thread and pool with the groups in R2 and R1, and its share

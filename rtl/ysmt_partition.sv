@@ -59,7 +59,10 @@ module ysmt_partition
     output logic [NumThreads-1:0][NumQueues-1:0] queue_room_o,
 
     // Store index of the next store of each thread, for R2
-    output sq_idx_t [NumThreads-1:0] sq_tail_o
+    output sq_idx_t [NumThreads-1:0] sq_tail_o,
+
+    // ROB minimum in force, for the age guard of the thread choice
+    output share_count_t [NumThreads-1:0] rob_minimum_o
 );
 
   localparam int unsigned WideW = ShareW + 4;
@@ -168,6 +171,12 @@ module ysmt_partition
           cap[thread][resource] = share.minimum;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      rob_minimum_o[thread] = minimum[thread][ResRob];
     end
   end
 

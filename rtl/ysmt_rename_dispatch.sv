@@ -136,13 +136,6 @@ module ysmt_rename_dispatch
   // ROB minimum in force, for the age guard
   share_count_t [NumThreads-1:0] rob_minimum;
 
-  always_comb begin
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      rob_minimum[thread] = mode_static_i ? share_static(ResRob).minimum :
-          shares_i[thread][ResRob].minimum;
-    end
-  end
-
   // Thread choice and admission
   ysmt_dispatch u_dispatch (
       .clk_i          (clk_i),
@@ -220,7 +213,8 @@ module ysmt_rename_dispatch
       .fp_room_o       (fp_room),
       .store_room_o    (store_room),
       .queue_room_o    (queue_room),
-      .sq_tail_o       (sq_tail)
+      .sq_tail_o       (sq_tail),
+      .rob_minimum_o   (rob_minimum)
   );
 
   // Rename stages
