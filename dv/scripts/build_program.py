@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 CASES = os.path.join(REPO, "dv", "tests", "cases")
@@ -151,69 +152,98 @@ def run_reference(elf, thread, stem, spike):
     """Run Spike and convert its commit log to the testbench format."""
     base = region_base(thread)
     tohost = base + TOHOST_OFFSET
+
+    # Count the instruction limit here, not with --instructions. Spike charges
+    # that limit a whole quantum of 5,000 instructions for every trap, so a limit
+    # of 400,000 ended a program at its 80th trap without an error.
     command = [
         spike,
         f"--isa={SPIKE_ISA}",
         f"-m0x{base:x}:0x{REGION_SIZE:x}",
-        f"--instructions={INSTRUCTION_LIMIT}",
         "-l",
         "--log-commits",
         elf,
     ]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=SPIKE_TIMEOUT)
-    except subprocess.TimeoutExpired as error:
-        raise BuildError(f"spike timed out on {elf}") from error
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
+        process.kill()
+
+    timer = threading.Timer(SPIKE_TIMEOUT, stop)
+    timer.start()
 
     entries = []
     last_insn = {}
     tohost_value = None
     raw_lines = []
-    for line in result.stderr.splitlines():
-        if tohost_value is not None:
-            break
-        raw_lines.append(line)
+    retired = 0
+    traps = 0
+    try:
+        for line in process.stderr:
+            line = line.rstrip("\n")
+            raw_lines.append(line)
 
-        # Remember instruction bits for traps
-        match = DISASM_RE.match(line)
-        if match:
-            last_insn[int(match.group(1), 16)] = int(match.group(2), 16)
-            continue
+            # Remember instruction bits for traps
+            match = DISASM_RE.match(line)
+            if match:
+                last_insn[int(match.group(1), 16)] = int(match.group(2), 16)
+                continue
 
-        # Trap taken
-        match = TRAP_RE.match(line)
-        if match:
-            pc = int(match.group(2), 16)
-            if match.group(1) not in TRAP_CAUSES:
-                raise BuildError(f"unknown trap {match.group(1)} in {elf}")
-            if base <= pc < base + REGION_SIZE:
-                entries.append(["T", pc, last_insn.get(pc, 0), None, TRAP_CAUSES[match.group(1)]])
-            continue
+            # Trap taken
+            match = TRAP_RE.match(line)
+            if match:
+                traps += 1
+                pc = int(match.group(2), 16)
+                if match.group(1) not in TRAP_CAUSES:
+                    raise BuildError(f"unknown trap {match.group(1)} in {elf}")
+                if base <= pc < base + REGION_SIZE:
+                    entries.append(["T", pc, last_insn.get(pc, 0), None, TRAP_CAUSES[match.group(1)]])
+                continue
 
-        # Retired instruction
-        match = COMMIT_RE.match(line)
-        if not match:
-            continue
-        pc = int(match.group(1), 16)
-        if not base <= pc < base + REGION_SIZE:
-            continue
-        insn = int(match.group(2), 16)
-        rest = match.group(3)
-        write = WRITE_RE.search(rest)
-        if write:
-            entry = ["I", pc, insn, None, write.group(1), int(write.group(2)), int(write.group(3), 16)]
-        else:
-            entry = ["I", pc, insn, None, "-", 0, 0]
-        entries.append(entry)
-        store = STORE_RE.search(rest)
-        if store and int(store.group(1), 16) == tohost:
-            tohost_value = int(store.group(2), 16)
-            entry[3] = pc + 4
+            # Retired instruction, counted wherever it is
+            match = COMMIT_RE.match(line)
+            if not match:
+                continue
+            retired += 1
+            if retired > INSTRUCTION_LIMIT:
+                break
+            pc = int(match.group(1), 16)
+            if not base <= pc < base + REGION_SIZE:
+                continue
+            insn = int(match.group(2), 16)
+            rest = match.group(3)
+            write = WRITE_RE.search(rest)
+            if write:
+                entry = ["I", pc, insn, None, write.group(1), int(write.group(2)), int(write.group(3), 16)]
+            else:
+                entry = ["I", pc, insn, None, "-", 0, 0]
+            entries.append(entry)
+
+            # Stop Spike at the end of the program
+            store = STORE_RE.search(rest)
+            if store and int(store.group(1), 16) == tohost:
+                tohost_value = int(store.group(2), 16)
+                entry[3] = pc + 4
+                break
+    finally:
+        timer.cancel()
+        if process.poll() is None:
+            process.kill()
+        process.stderr.close()
+        status = process.wait()
 
     with open(stem + ".spike.log", "w") as raw:
         raw.write("\n".join(raw_lines) + "\n")
     if tohost_value is None:
-        raise BuildError(f"{elf} never wrote tohost (spike exit {result.returncode})")
+        if timed_out.is_set():
+            reason = f"spike timed out after {SPIKE_TIMEOUT} s"
+        elif retired > INSTRUCTION_LIMIT:
+            reason = f"limit of {INSTRUCTION_LIMIT} instructions reached"
+        else:
+            reason = f"spike exit {status}"
+        raise BuildError(f"{elf} never wrote tohost ({reason}, {traps} traps, log {stem}.spike.log)")
     if tohost_value != 1:
         raise BuildError(f"{elf} reported failure code {tohost_value >> 1}")
 
