@@ -309,7 +309,12 @@ with the defines given there. For example, ``mt_int_stream`` is
 of several threads lists one program per thread, for example
 ``t0=alu_chain,t1=random:5,t2=muldiv,t3=random:7``. Each program is built for
 the memory region of its thread and compared with its own reference log, which
-Spike writes for that program run alone.
+Spike writes for that program run alone. Spike runs without an instruction
+limit of its own, because its ``--instructions`` limit is charged 5,000
+instructions for every trap, so a limit of 400,000 ended a program after its
+80th trap without a tohost write. The build stops Spike at the tohost write
+instead, and a program fails to build when its reference retires more than
+400,000 instructions or runs longer than 120 s.
 
 .. table:: Plusargs of the top level and the reference model
 
@@ -417,6 +422,9 @@ are on and every test ends with the drain check.
    ``data_loops_mispredict``           Mispredicts with front-end gaps
    ``load_store_misses``               Load misses, refills and bank conflicts
    ``traps_mispredict``                Traps mixed with mispredicts and misses
+   ``trap_storm``                      350 traps of five kinds, whose count and causes the program
+                                       checks itself. ``trap_storm_mispredict`` adds mispredicts and
+                                       load misses
    ``head_mispredict_cp``              A branch at the head resolves mispredicted with completed
                                        wrong-path work behind it, with a checkpoint
    ``head_mispredict_nocp``            The same with eight older unresolved branches, so the
@@ -483,6 +491,8 @@ always hit, because load misses and bank conflicts need the replay unit.
                                        while another's recovery runs (review finding 1)
    ``mt4_traps_walker``                Traps and mispredicts on four threads, whose full flushes walk
                                        back at once, so the walker delay of a thread is not zero
+   ``mt4_trap_storm``                  ``trap_storm`` on four threads with mispredicts, 1,400 full
+                                       flushes
    ``mt4_div_progress``,               Divides of four threads, within the progress bound (review
    ``mt4_muldiv``                      finding 9)
    ``walk_moved_three``                ``walk_moved`` on three threads, whose walk-backs wait for each
