@@ -36,6 +36,37 @@ if [ ! -f "$budget" ]; then
 fi
 mkdir -p "$out"
 
+# Time a finished layout again with other budgets
+# PNR_RETIME=1 keeps the placement, clock tree and routing of the last run and only
+# repeats the final report, so a layout made with the flat budgets can be timed with
+# the engine budgets. The budgets the layout was made with stay in layout_budget.sdc.
+if [ "${PNR_RETIME:-0}" = 1 ]; then
+  results=$out/results/asap7/$unit/base
+  [ -f "$results/6_1_fill.odb" ] || { echo "pnr: $unit NOT RUN: no finished layout in $out"; exit 1; }
+  [ -f "$out/layout_budget.sdc" ] || cp "$out/budget.sdc" "$out/layout_budget.sdc"
+  cp "$budget" "$out/budget.sdc"
+  cp syn/pnr/constraints.sdc "$results/6_1_fill.sdc"
+  rm -f "$out/logs/asap7/$unit/base/6_report.log" "$out/reports/asap7/$unit/base/6_corners.rpt"
+  echo "pnr: $unit: timing the layout again with the budgets of $instance"
+  status=0
+  (
+    cd "$out"
+    export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
+      NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" finish
+  ) >>"$out/flow.log" 2>&1 || status=$?
+  check=0
+  python3 syn/pnr_check.py "$out" "$unit" || check=$?
+  [ "$status" -eq 0 ] && [ "$check" -eq 0 ]
+  exit
+fi
+
+# Lay out again a layout that was only timed with these budgets
+if [ -f "$out/layout_budget.sdc" ]; then
+  rm -f "$out/layout_budget.sdc" "$out/results/asap7/$unit/base/1_synth.odb" \
+    "$out/results/asap7/$unit/base/1_synth.sdc"
+fi
+
 # Take new budgets from the netlist check on
 # The folder is kept, so a rerun starts at the first step whose inputs changed. The
 # budgets are read when the synthesized netlist is checked (1_synth), and the Yosys
