@@ -53,23 +53,23 @@ the totals, the worst paths and the cells of every unit.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============  ============  ============
-   Figure                              Run A         Run B         Run C         Run D         Run E
-   ==================================  ============  ============  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285
-   Register-file macros                23            23            23            23            23
-   Flops                               53,447        54,834        54,970        54,970        55,018
-   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps
-   Failing endpoints of the 5,000      1,487         1,555         68            0             0
+   ==================================  ============  ============  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D         Run E         Run F
+   ==================================  ============  ============  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768
+   Register-file macros                23            23            23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970        55,018        55,018
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s
-   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s
-   ==================================  ============  ============  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s
+   ==================================  ============  ============  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
@@ -86,11 +86,20 @@ Each column is one run of ``make synth-engine`` on a different design:
 * Run E adds the age guard of the thread choice and the ``VERSION`` and
   ``RENAME_AGE`` registers, but not the refusal of a limit of 2, which came
   after it. It meets 3.125 ns before placement on every path.
+* Run F adds the refusal of a ``RENAME_AGE`` limit of 2 and takes the ROB
+  minimum of the age guard from the partition unit. It meets 3.125 ns before
+  placement on every path, and its netlist gives the unit budgets of the
+  layouts and is the netlist of the gate-level checks.
 
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
-so Yosys had well under one core. Run D had a lightly loaded machine, and run E
-a machine at a load of 20 to 60. The peak memory was 2,300 MiB in synthesis
+so Yosys had well under one core. Run D had a lightly loaded machine, run E
+a machine at a load of 20 to 60, and run F one core of its own on a machine at a
+load of about 35. The peak memory was 2,300 MiB in synthesis
 and 2,800 MiB in timing.
+
+In run F the worst path is an input path, from ``fe_group_i`` to the thread
+choice (``sel_thread_q``), with 34 ps of slack, and the worst register path runs
+from ``mode_static_q`` through the partition unit to the same flops, with 119 ps.
 
 In run E the worst path runs from ``mode_static_q`` of the registers through
 the allowances of the partition unit to the rotating pointer of the thread
