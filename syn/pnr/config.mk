@@ -47,6 +47,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A core at 40 % use with placement density 0.55 leaves room for the wide buses of
 # the unit ports and for the buffers of timing repair.
 export CORE_UTILIZATION ?= 40
+
+# Lower the use of units with many ports for their cells
+# The pin placer needs about 0.1 um of die edge per port on M4 and M5, so these units
+# take a larger die than their cells need, with room to spare for the pin placer.
+PNR_PIN_LIMITED_USE = ysmt_dispatch:7 ysmt_issue_stage:7 ysmt_regs:9 ysmt_rename:16 \
+  ysmt_replay:25 ysmt_retire:14 ysmt_rob:35
+PNR_UNIT_USE = $(patsubst $(PNR_UNIT):%,%,$(filter $(PNR_UNIT):%,$(PNR_PIN_LIMITED_USE)))
+ifneq ($(PNR_UNIT_USE),)
+export CORE_UTILIZATION = $(PNR_UNIT_USE)
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
