@@ -462,6 +462,96 @@ a second read port. The other payload bits are read by every issue, and a RAM
 for them would need four write ports, one per dispatch slot. The tag compares
 and the age matrix are inherent to the function.
 
+Reset state of the outputs
+--------------------------
+
+The engine resets every control register, so every valid bit and count on its
+outputs is known from the first cycle of reset. Of the stores that are not
+reset, two reach the outputs: the micro-op registers of the issue stage (``uop_q`` of
+``ysmt_issue_stage``), which are loaded only when a micro-op is selected, and
+the trace RAMs of the reorder buffer, which are written at dispatch. After
+reset the fields that come from them stay unknown on ``issue_o`` and
+``retire_o`` until the first micro-op passes the port or the retire slot. A
+receiver must not use these fields while the valid of their element is low.
+
+The netlist must meet these rules in every cycle from the first cycle after
+reset:
+
+* ``fe_accept_o``, ``apb_pready_o``, ``apb_pslverr_o`` and the ``valid`` of every
+  element of ``redirect_o``, ``issue_o``, ``flush_o``, ``retire_o`` and
+  ``rf_read_o`` are known.
+* Any other field of these five ports may be unknown only while the ``valid``
+  of its own element is known to be low.
+* Every field of ``status_o`` and ``apb_prdata_o`` is known, because software
+  reads them and nothing qualifies them. A read of every register that software
+  reads (``ID`` to ``RENAME_AGE``, the ``THREAD_*`` registers other than
+  ``THREAD_CTRL``, and every ``SHARE``) returns known data and no error.
+
+An unknown bit that breaks these rules is a fault of the RTL, to be fixed by
+resetting the register or by gating the field with its valid. ``make gate-x``
+checks the rules on the netlist of a ``make synth-engine`` run (see the
+gate-level checks of the verification chapter). It drives idle inputs, holds
+the reset for eight cycles, checks the outputs in the middle of each of the
+next 200 cycles and then reads the registers. The report
+(``build/gate/x/report.txt``) lists the unknown fields of the last idle cycle
+by port and field, with their elements and the output that qualifies them.
+
+The table gives the unknown bits of the engine netlist after 200 idle cycles,
+as ``make gate-x`` reports them. Every one of them is qualified by the
+``valid`` of its element, which is known to be low.
+
+.. table:: Unknown output bits of the engine netlist after 200 idle cycles (``make gate-x``)
+
+   =====================================  ==========  =====  ===============================
+   Field                                  Elements    Bits   Qualified by
+   =====================================  ==========  =====  ===============================
+   ``issue_o.uop.thread``                 0 to 6      14     ``issue_o.valid`` low
+   ``issue_o.uop.seq``                    0 to 6      63     ``issue_o.valid`` low
+   ``issue_o.uop.rob_idx``                0 to 6      56     ``issue_o.valid`` low
+   ``issue_o.uop.uop_class``              0 to 6      21     ``issue_o.valid`` low
+   ``issue_o.uop.insn``                   0 to 6      224    ``issue_o.valid`` low
+   ``issue_o.uop.pc``                     1 (ALU/BR)  64     ``issue_o.valid`` low
+   ``issue_o.uop.pred_npc``               1 (ALU/BR)  64     ``issue_o.valid`` low
+   ``issue_o.uop.src1_class``, ``src1``   0 to 6      70     ``issue_o.valid`` low
+   ``issue_o.uop.src2_class``, ``src2``   0 to 6      70     ``issue_o.valid`` low
+   ``issue_o.uop.dst_class``, ``dst``     0 to 6      70     ``issue_o.valid`` low
+   ``issue_o.uop.sq_idx``                 0 to 6      35     ``issue_o.valid`` low
+   ``retire_o.insn``                      0 to 3      128    ``retire_o.valid`` low
+   ``retire_o.pc``                        0 to 3      256    ``retire_o.valid`` low
+   ``retire_o.npc``                       0 to 3      256    ``retire_o.valid`` low
+   Total                                              1,391
+   =====================================  ==========  =====  ===============================
+
+The ``pc`` and ``pred_npc`` of the other six issue ports are tied to zero. The
+other fields of ``retire_o`` and every field of ``redirect_o``, ``flush_o``,
+``rf_read_o`` and ``status_o`` come from registers that are reset. ``npc`` is
+unknown because it is taken from the trace RAM unless the slot carries a
+mispredict or a trap.
+
+.. table:: Results of the reset check of the outputs
+
+   ==========  ========  ========  ==========  ==========  ============================================
+   Netlist     Cells     Unknown   Not         Register    Target
+                         bits      qualified   reads
+   ==========  ========  ========  ==========  ==========  ============================================
+   Engine      640,768   1,391     0           59, known   ``make gate-x``
+   Word-level  92,404    1,335     0           59, known   ``GATE_X_GENERIC=1 make gate-x``, with
+                                                           ``GATE_X_DEFINES="YSMT_INT_SPARE=8
+                                                           YSMT_FP_SPARE=8 YSMT_ROB_ROWS=4"``
+   ==========  ========  ========  ==========  ==========  ============================================
+
+The engine netlist comes from ``make synth-engine`` on the design with the age
+guard and the refused ``RENAME_AGE`` limit of 2. The word-level netlist is the
+reduced RTL mapped by the script itself.
+
+Both runs passed, and no RTL change was needed. The reduced build has the same
+unknown fields, with 5-bit sequence numbers and 4-bit reorder buffer indices.
+On the engine netlist Icarus compiled in 397 s and simulated in 481 s, in at
+most 7,430 MiB. The word-level run took 293 s in Yosys, 1,148 s to compile
+and 442 s to simulate, in at most 1,291 MiB, on a machine shared with other
+jobs. The check covers idle inputs only. An unknown value that reaches an
+output later, under traffic, is not looked for.
+
 Layout
 ------
 

@@ -1384,19 +1384,24 @@ platform's ``*RVT*.v`` and ``empty.v`` cell models and the macro models in
 Icarus. Nothing has an initial value, so every flop starts unknown. The harness
 ``dv/gate/ysmt_gate_reset_tb.v`` drives idle inputs: no group, no completion or
 load status, every divider idle, no interrupt and an idle APB. It holds the
-reset for eight cycles, releases it a quarter cycle after a rising edge and
-samples the outputs in the middle of every cycle for 200 cycles. These control
-outputs must be known (neither X nor Z) in every cycle from the first cycle
-after the release (``GATE_X_KNOWN_BY``, 0 by default):
-
-* ``fe_accept_o``
-* the ``valid`` bit of every element of ``redirect_o``, ``issue_o``,
-  ``flush_o``, ``retire_o`` and ``rf_read_o``
-* ``apb_pready_o`` and ``apb_pslverr_o``
+reset for eight cycles, releases it a quarter cycle after a rising edge,
+samples the outputs in the middle of every cycle for 200 cycles and then reads
+every register that software reads. The outputs must meet the rules of the
+synthesis chapter (Reset state of the outputs) in every cycle from the first
+cycle after the release (``GATE_X_KNOWN_BY``, 0 by default). The harness names
+every unknown bit by port and struct field. It takes the field widths from
+the thread count and the reorder buffer rows of the netlist, and it fails when
+a port is not the width that its fields give.
 
 The report in ``build/gate/x/report.txt`` gives the first cycle from which the
-control outputs stayed known and the number of unknown data and status bits in
-the last cycle, which is not checked.
+control outputs stayed known, the number of unknown data and status bits and
+of those that nothing qualifies in the last idle cycle, and the unknown fields
+of that cycle.
+
+With ``GATE_X_GENERIC=1`` the script needs no synthesis run. It maps the RTL of
+the tree onto word-level Yosys cells (with the size defines of
+``GATE_X_DEFINES``), checks that netlist in the same harness and writes its
+report to ``build/gate/x_generic/report.txt``.
 
 Both scripts fail when a tool, the netlist, a cell model, a Liberty file or a
 line of a report is missing.
@@ -1410,18 +1415,21 @@ Gate-level results
    Target              Netlist at gate level         Result
    ==================  ============================  ==================================================
    ``make gate-sim``   Whole engine, 641,285 cells   Not run, see below
-   ``make gate-x``     Whole engine, 641,285 cells   Passed. The control outputs were known from the
-                                                     first cycle of reset, and 1,391 data and status
-                                                     bits were still unknown after 200 cycles
+   ``make gate-x``     Whole engine, 640,768 cells   Passed. The control outputs were known from the
+                                                     first cycle of reset. The 1,391 data bits still
+                                                     unknown after 200 cycles were all qualified by a
+                                                     valid that was known low, and the 59 register
+                                                     reads returned known data
    ``make gate-sim``   ``ysmt_checkpoint``, 2,842    ``mt4_random`` passed, 2,098 cycles, 2,929 retire
                        cells, 11 macros              slots, after a testbench fix (see below)
    ==================  ============================  ==================================================
 
-The engine netlist comes from ``make synth-engine`` on the design with the age
-guard, before the ``RENAME_AGE`` register began to refuse a limit of 2, and
-was run with ``GATE_SYNTH`` naming its folder. Icarus compiled it in 460 s and
-simulated the 208 cycles in 215 s, in at most 7,433 MiB. The unknown data and
-status bits are not checked, and which bits they are has not been examined.
+The ``make gate-sim`` row names the engine netlist of the design with the age
+guard, before the ``RENAME_AGE`` register began to refuse a limit of 2. The
+``make gate-x`` row comes from a later ``make synth-engine`` run on the design
+with the refusal, checked with ``GATE_SYNTH`` naming its folder. Icarus compiled
+it in 397 s and simulated it in 481 s, in at most 7,430 MiB. The synthesis
+chapter (Reset state of the outputs) names the unknown fields.
 
 The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
 syn/synth_engine.sh`` and was run with
