@@ -12,6 +12,9 @@ bind ysmt_free_list ysmt_props_free_list #(
     .free_i       (free_o)
 );
 
+// Bind the engine checkers only to the RTL, because they probe units inside the engine
+// that a flattened netlist does not have
+`ifndef YSMT_GATE_LEVEL
 bind ysmt_engine ysmt_props_retire u_props_retire (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -56,3 +59,4 @@ bind ysmt_engine ysmt_props_retire u_props_retire (
 
 `YSMT_PROPS_REGS(u_props_int_regs, ysmt_pkg::RegInt, ysmt_pkg::NumIntPregs, int_free, int_map)
 `YSMT_PROPS_REGS(u_props_fp_regs, ysmt_pkg::RegFp, ysmt_pkg::NumFpPregs, fp_free, fp_map)
+`endif

@@ -298,6 +298,9 @@ module ysmt_tb_top;
   );
 
   // Cover points
+  // Leave them out of a gate-level build, because they probe engine internals that a
+  // flattened netlist does not have.
+`ifndef YSMT_GATE_LEVEL
   ysmt_tb_cover u_cover (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -309,6 +312,7 @@ module ysmt_tb_top;
       .retire_i     (retire),
       .status_i     (status)
   );
+`endif
 
   assign cpl = cpl_exec | cpl_lsu;
   assign irq = irq_q;
