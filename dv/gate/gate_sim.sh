@@ -8,7 +8,9 @@ source syn/asap7_libs.sh
 
 synth=${GATE_SYNTH:-build/syn/engine}
 test=${GATE_TEST:-mt4_random}
-out=build/gate/sim
+out=${GATE_OUT:-build/gate/sim}
+memory_limit=${GATE_MEMORY_LIMIT:-10240}
+build_limit=${GATE_LIMIT:-5400}
 report=$out/report.txt
 netlist=$synth/netlist.v
 
@@ -51,7 +53,8 @@ echo "gate-sim: netlist $netlist, $cells cells, $macros macros, defines: ${defin
 # Flatten each unit onto the cell functions of the Liberty files
 # Verilator does not read the UDP tables of the platform's flop models. A unit
 # instantiated more than once has one netlist module per instance and cannot be
-# taken alone.
+# taken alone. The former ports of the inner units are split into single bits, or
+# Verilator would see a loop wherever one bit of a bus feeds another.
 unpack_ss_libs "$out/lib"
 top=$(sed -nE 's/.*--top ([A-Za-z0-9_]+).*/\1/p' "$synth/synth.ys" | head -1)
 [ -n "$top" ] || fail "no top module in $synth/synth.ys"
@@ -80,6 +83,7 @@ ${read_cells}read_verilog -lib dv/gate/ysmt_gate_regfile.v
 read_verilog $netlist
 hierarchy -check -top \\$module
 flatten
+splitnets
 opt_clean
 rename -top $unit
 write_verilog -noattr $out/${unit}_flat.v
@@ -112,15 +116,53 @@ echo "gate-sim: flattened $gate_cells cells in $flatten_time s"
 } >"$out/engine.f"
 
 # Build and run the test from random initial values
-echo "gate-sim: building the testbench and running $test"
+# The netlist has no engine hierarchy, so YSMT_GATE_LEVEL leaves out the cover points
+# and checkers that probe it. A flat netlist gives one huge evaluation function, which
+# is split into many small ones so that the C++ compiler stays fast and small.
+echo "gate-sim: building the testbench and running $test, $YSMT_JOBS jobs"
+split=${GATE_SPLIT:---output-split 20000 --output-split-cfuncs 2000}
 start=$(date +%s)
-status=0
 YSMT_BUILD=$out YSMT_FILELIST=$out/engine.f YSMT_TOP_OPT=${GATE_OPT:--O1} \
-  YSMT_VERILATOR_ARGS="--x-initial unique --x-assign unique -Wno-PINNOTFOUND $defines" \
+  YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL --x-initial unique --x-assign unique -Wno-PINNOTFOUND $split $defines" \
   YSMT_RUN_ARGS="+verilator+rand+reset+2" TEST_TIMEOUT=${GATE_TIMEOUT:-3600} \
-  /usr/bin/time -v -o "$out/run_time.txt" bash dv/scripts/run_top.sh "$test" 2>&1 |
-  tee "$out/run_top.log" || status=$?
+  setsid /usr/bin/time -v -o "$out/run_time.txt" bash dv/scripts/run_top.sh "$test" \
+  >"$out/run_top.log" 2>&1 &
+session=$!
+
+# Sum the memory of the build and test every five seconds
+# Every process of the run shares its session, and the sum is checked against the limit
+# because the compiler jobs run side by side.
+peak_total_kb=0
+stopped=""
+shown=0
+while kill -0 "$session" 2>/dev/null; do
+  total_kb=$(ps -eo sid=,rss= | awk -v sid="$session" '$1 == sid {sum += $2} END {print sum + 0}')
+  [ "$total_kb" -gt "$peak_total_kb" ] && peak_total_kb=$total_kb
+  elapsed=$(($(date +%s) - start))
+  if [ "$total_kb" -gt $((memory_limit * 1024)) ]; then
+    stopped="the build and test took $((total_kb / 1024)) MiB, over the limit of $memory_limit MiB"
+  elif [ "$elapsed" -gt "$build_limit" ]; then
+    stopped="the build and test did not finish in $build_limit s"
+  fi
+  if [ -n "$stopped" ]; then
+    for pid in $(ps -eo sid=,pid= | awk -v sid="$session" '$1 == sid {print $2}'); do
+      kill "$pid" 2>/dev/null
+    done
+    break
+  fi
+  lines=$(wc -l <"$out/run_top.log")
+  if [ "$lines" -gt "$shown" ]; then
+    tail -n $((lines - shown)) "$out/run_top.log"
+    shown=$lines
+  fi
+  sleep 5
+done
+status=0
+wait "$session" || status=$?
+lines=$(wc -l <"$out/run_top.log")
+[ "$lines" -gt "$shown" ] && tail -n $((lines - shown)) "$out/run_top.log"
 elapsed=$(($(date +%s) - start))
+[ -z "$stopped" ] || fail "$stopped, see $out/run_top.log"
 peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$out/run_time.txt")
 [ -n "$peak_kb" ] || fail "no peak memory in $out/run_time.txt"
 [ "$status" -eq 0 ] || fail "run_top.sh failed (exit $status), see $out/run_top.log"
@@ -128,6 +170,10 @@ test_time=$(sed -nE "s/^\[run_top\] $test: PASS \(([0-9]+) s\)$/\1/p" "$out/run_
 [ -n "$test_time" ] || fail "no PASS line for $test in $out/run_top.log"
 cycles=$(sed -nE "s/^$test: ([0-9]+ cycles, [0-9]+ retire slots).*/\1/p" "$out/logs/$test.log" | tail -1)
 [ -n "$cycles" ] || fail "no cycle count in $out/logs/$test.log"
+verilator_size=$(grep -m 1 -E -- '^- Verilator: Built from' "$out/logs/build.log" | sed -E 's/^- Verilator: //')
+verilator_time=$(grep -m 1 -E -- '^- Verilator: Walltime' "$out/logs/build.log" | sed -E 's/^- Verilator: //')
+[ -n "$verilator_size" ] && [ -n "$verilator_time" ] || fail "no Verilator summary in $out/logs/build.log"
+cpp_mb=$(du -sm --apparent-size "$out/obj" | awk '{print $1}')
 
 # Summarize
 {
@@ -141,7 +187,11 @@ cycles=$(sed -nE "s/^$test: ([0-9]+ cycles, [0-9]+ retire slots).*/\1/p" "$out/l
   echo "simulated: $cycles"
   echo "flatten time: $flatten_time s"
   echo "build and run time: $elapsed s, of which the test $test_time s"
-  echo "peak memory: $((peak_kb / 1024)) MiB"
+  echo "verilator: $verilator_size"
+  echo "verilator: $verilator_time"
+  echo "build folder: $cpp_mb MB"
+  echo "peak memory, largest process: $((peak_kb / 1024)) MiB"
+  echo "peak memory, all processes (sampled every 5 s): $((peak_total_kb / 1024)) MiB"
 } >"$report"
 cat "$report"
 echo "gate-sim: PASS"
