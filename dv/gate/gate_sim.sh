@@ -72,15 +72,58 @@ for unit in $units; do
   module=$(grep -oE "^module \\\\?$unit(\\\$[^ (]*)?[ (]" "$netlist" | sed -E 's/^module \\?//; s/[ (]$//')
   [ -n "$module" ] || fail "no module $unit in $netlist"
   [ "$(echo "$module" | wc -l)" -eq 1 ] || fail "$unit has several instances in $netlist"
-  cat >"$out/$unit.ys" <<EOT
+
+  # Keep a flattened unit that is newer than the netlist
+  if [ "$out/${unit}_flat.v" -nt "$netlist" ] && [ -s "$out/$unit.stat.txt" ] &&
+    [ -s "$out/${unit}_time.txt" ]; then
+    unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
+    echo "gate-sim: $unit has $unit_cells cells, flattened before"
+    gate_cells=$((gate_cells + unit_cells))
+    gate_files+="$out/${unit}_flat.v"$'\n'
+    continue
+  fi
+
+  # Copy the unit's modules out of the netlist
+  # Yosys had taken 5.7 GB and not yet read the whole engine netlist, so a unit is
+  # read alone.
+  python3 - "$netlist" "$module" "$out/${unit}_netlist.v" <<'EOT' || fail "could not copy $unit from $netlist"
+import re
+import sys
+
+netlist, top, target = sys.argv[1:]
+modules = {}
+name = None
+for line in open(netlist):
+    if line.startswith("module "):
+        name = line.split()[1].split("(")[0].lstrip("\\")
+        modules[name] = []
+    if name is not None:
+        modules[name].append(line)
+    if line.startswith("endmodule"):
+        name = None
+needed = [top]
+for name in needed:
+    for line in modules[name]:
+        match = re.match(r"\s+\\?(\S+)\s+\S+\s*\($", line)
+        if match and match.group(1) in modules and match.group(1) not in needed:
+            needed.append(match.group(1))
+with open(target, "w") as out:
+    for name in needed:
+        out.writelines(modules[name])
+print(f"gate-sim: {len(needed)} modules of {len(modules)} copied")
+EOT
+
+  # Count the cells, then flatten onto the Liberty functions
+  cat >"$out/${unit}_stat.ys" <<EOT
 ${read_blackboxes}read_verilog -lib dv/gate/ysmt_gate_regfile.v
-read_verilog $netlist
+read_verilog $out/${unit}_netlist.v
 hierarchy -top \\$module
 flatten
 tee -o $out/$unit.stat.txt stat
-design -reset
+EOT
+  cat >"$out/$unit.ys" <<EOT
 ${read_cells}read_verilog -lib dv/gate/ysmt_gate_regfile.v
-read_verilog $netlist
+read_verilog $out/${unit}_netlist.v
 hierarchy -check -top \\$module
 flatten
 splitnets
@@ -89,11 +132,16 @@ rename -top $unit
 write_verilog -noattr $out/${unit}_flat.v
 EOT
   echo "gate-sim: flattening $unit ($module) with Yosys"
-  /usr/bin/time -v -o "$out/${unit}_time.txt" yosys -q -l "$out/$unit.log" -s "$out/$unit.ys" \
-    >/dev/null 2>&1 || fail "Yosys could not flatten $unit, see $out/$unit.log"
+  for step in "${unit}_stat" "$unit"; do
+    /usr/bin/time -v -o "$out/${step}_time.txt" prlimit --as=$((memory_limit * 1024 * 1024)) \
+      yosys -q -l "$out/$step.log" -s "$out/$step.ys" >/dev/null 2>&1 && continue
+    step_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${step}_time.txt")
+    fail "Yosys could not flatten $unit (peak ${step_kb:-unknown} kB, $(head -1 "$out/${step}_time.txt")), see $out/$step.log"
+  done
   unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
   [ -n "$unit_cells" ] || fail "no cell count of $unit in $out/$unit.stat.txt"
-  echo "gate-sim: $unit has $unit_cells cells"
+  flatten_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${unit}_time.txt")
+  echo "gate-sim: $unit has $unit_cells cells, flattened in at most $((flatten_kb / 1024)) MiB"
   gate_cells=$((gate_cells + unit_cells))
   gate_files+="$out/${unit}_flat.v"$'\n'
 done
@@ -120,9 +168,9 @@ echo "gate-sim: flattened $gate_cells cells in $flatten_time s"
 # and checkers that probe it. A flat netlist gives one huge evaluation function, which
 # is split into many small ones so that the C++ compiler stays fast and small.
 echo "gate-sim: building the testbench and running $test, $YSMT_JOBS jobs"
-split=${GATE_SPLIT:---output-split 20000 --output-split-cfuncs 2000}
+split=${GATE_SPLIT:---output-split 100000 --output-split-cfuncs 5000}
 start=$(date +%s)
-YSMT_BUILD=$out YSMT_FILELIST=$out/engine.f YSMT_TOP_OPT=${GATE_OPT:--O1} \
+YSMT_BUILD=$out YSMT_FILELIST=$out/engine.f YSMT_TOP_OPT=${GATE_OPT:--O0} \
   YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL --x-initial unique --x-assign unique -Wno-PINNOTFOUND $split $defines" \
   YSMT_RUN_ARGS="+verilator+rand+reset+2" TEST_TIMEOUT=${GATE_TIMEOUT:-3600} \
   setsid /usr/bin/time -v -o "$out/run_time.txt" bash dv/scripts/run_top.sh "$test" \
