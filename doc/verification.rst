@@ -1361,15 +1361,57 @@ built with the same defines.
 ``GATE_UNITS`` from the netlist (the netlist's top, the whole engine, by
 default), flattens each with Yosys onto the cell functions of the ASAP7 Liberty
 files, and builds the top-level testbench with these netlists in place of the
-RTL of the same units. Verilator does not read the UDP tables of the platform's
-flop models, so the Liberty functions are used instead. A unit with several
-instances (a free list, a busy table, an issue queue) has one netlist module per
-instance and cannot be named. The build uses ``--x-initial unique --x-assign
-unique``, and the test runs with ``+verilator+rand+reset+2``, so every flop of
-the netlist and of the RTL starts from a random value. One four-thread test runs
-(``GATE_TEST``, ``mt4_random`` by default), with the usual checks of the
-reference model and the comparison with the Spike commit logs. The report is
-written to ``build/gate/sim/report.txt``.
+RTL of the same units. Each unit's modules are first copied out of the netlist,
+so Yosys reads only that unit. Verilator does not read the UDP tables of the
+platform's flop models, so the Liberty functions are used instead. After
+flattening, the former ports of the inner units are split into single bits, so
+that Verilator sees no loop through a bus. A unit with several instances (a
+free list, a busy table, an issue queue) has one netlist module per instance
+and cannot be named.
+
+The testbench is built with ``YSMT_GATE_LEVEL`` defined. This leaves out the
+cover points of ``ysmt_tb_cover`` and the checkers bound into ``ysmt_engine``
+(``ysmt_props_retire`` and both ``ysmt_props_regs``), because they probe units
+inside the engine. Checkers bound to a unit that stays RTL still run. The
+checker of ``ysmt_partition`` probes its internal signals, so the partition
+unit cannot be taken at gate level. The build uses ``--x-initial unique
+--x-assign unique``, and the test runs with ``+verilator+rand+reset+2``, so
+every flop of the netlist and of the RTL starts from a random value. One
+four-thread test runs (``GATE_TEST``, ``mt4_random`` by default), with the
+usual checks of the reference model and the comparison with the Spike commit
+logs. The report is written to ``report.txt`` in the build folder. It gives the
+cells at gate level, the simulated cycles, the Verilator figures, the run
+times, and two memory peaks: that of the largest process and the sum over
+every process of the build and test, sampled every 5 s.
+
+The memory of a run is limited, because a large netlist can take more than the
+machine has. Each Yosys run is started under ``prlimit --as``, and the build
+and test are stopped when their summed memory or their run time passes the
+limit. A run that is stopped fails with the reason in its report. These
+variables change the defaults:
+
+=====================  ============================================================
+Variable               Meaning
+=====================  ============================================================
+``GATE_SYNTH``         Synthesis folder (``build/syn/engine``)
+``GATE_UNITS``         Units taken at gate level (the netlist's top)
+``GATE_TEST``          Test of ``dv/tests/tests.list`` (``mt4_random``)
+``GATE_OUT``           Build folder (``build/gate/sim``)
+``GATE_OPT``           C++ optimization of the testbench (``-O0``)
+``GATE_SPLIT``         Verilator's split options (``--output-split 100000
+                       --output-split-cfuncs 5000``)
+``GATE_MEMORY_LIMIT``  Memory limit in MiB of each Yosys run and of the build
+                       and test together (10240)
+``GATE_LIMIT``         Limit of the build and test in seconds (5400)
+``GATE_TIMEOUT``       Limit of the test alone in seconds (3600)
+=====================  ============================================================
+
+A flat netlist gives Verilator one very large evaluation function, which the
+split options cut into functions of at most 5,000 statements. The C++ is
+compiled without optimization, because the compile takes most of a gate-level
+run and the test only seconds. ``YSMT_JOBS`` sets the parallel build jobs, as
+for ``dv/scripts/run_top.sh``. A flattened unit that is newer than the netlist
+is not flattened again.
 
 The register-file macros are modelled in ``dv/gate/ysmt_gate_regfile.v`` from
 the pin descriptions of their macro libraries. A row is written on the rising
@@ -1409,44 +1451,72 @@ Gate-level results
    ==================  ============================  ==================================================
    Target              Netlist at gate level         Result
    ==================  ============================  ==================================================
-   ``make gate-sim``   Whole engine, 641,285 cells   Not run, see below
+   ``make gate-sim``   Whole engine, 640,768 cells   Not run. Yosys was stopped by the kernel for lack
+                                                     of memory at 5.7 GB while it was reading the
+                                                     netlist
+   ``make gate-sim``   ``ysmt_commit_recovery``,     Not run, see below
+                       184,278 cells, 12 macros
+   ``make gate-sim``   Nine units, 41,225 cells,     ``mt4_random`` passed, 2,065 cycles, 2,914 retire
+                       11 macros                     slots
    ``make gate-x``     Whole engine, 641,285 cells   Passed. The control outputs were known from the
                                                      first cycle of reset, and 1,391 data and status
                                                      bits were still unknown after 200 cycles
-   ``make gate-sim``   ``ysmt_checkpoint``, 2,842    ``mt4_random`` passed, 2,098 cycles, 2,929 retire
-                       cells, 11 macros              slots, after a testbench fix (see below)
    ==================  ============================  ==================================================
 
-The engine netlist comes from ``make synth-engine`` on the design with the age
-guard, before the ``RENAME_AGE`` register began to refuse a limit of 2, and
-was run with ``GATE_SYNTH`` naming its folder. Icarus compiled it in 460 s and
-simulated the 208 cycles in 215 s, in at most 7,433 MiB. The unknown data and
-status bits are not checked, and which bits they are has not been examined.
+The ``make gate-sim`` rows come from one ``make synth-engine`` run of the
+current design (640,768 cells with 23 macros), named with ``GATE_SYNTH``. Every
+run used ``YSMT_JOBS=2`` on a machine shared with layout runs and other builds,
+at a load average of 20 to 40.
 
-The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
-syn/synth_engine.sh`` and was run with
-``GATE_SYNTH=build/syn/engine_ysmt_checkpoint``. It is the only unit whose
-netlist has been simulated in the engine, so the model of
-``fakeregfile_32x46`` has run in a test and the model of ``fakeregfile_64x64``
-(the trace RAMs of the reorder buffer) has not.
+The nine units are ``ysmt_recovery``, ``ysmt_retire``, ``ysmt_rob_commit``,
+``ysmt_regs``, ``ysmt_dispatch``, ``ysmt_checkpoint``, ``ysmt_issue_stage``,
+``ysmt_replay`` and ``ysmt_wakeup``, all taken from the engine netlist in one
+run. The rest of the engine was RTL. The test gave the same cycle and retire
+counts as the RTL built with the same options. The figures of the run are
+below.
 
-The first run failed because the LSU model skipped loading the memory images
-when its reset flag started at one, so the first load returned a random word.
-The RTL fails the same way under ``+verilator+rand+reset+2``, so the fault was
-in the testbench, and the flag now starts at zero. The second run passed. Its
-218 mispredict flushes restored 178 maps from the checkpoint macros in F+1. It
-took 2,704 s, nearly all of it the testbench build on an eight-core machine
-with a load average of 40 to 65, and at most 887 MiB of memory.
+.. table:: Gate-level run of the nine units
 
-The whole engine has not been simulated at gate level. A Verilator build of the
-flat checkpoint netlist alone (``verilator --cc`` on the output of the
-flattening step) gave 2.7 MB of C++ and took 131 MB of memory, so the 641,285
-cells of the engine would give about 600 MB of C++. That build has not been
-tried. A reduced run with eight spare registers of each class keeps four
-threads but shrinks only the free lists and busy tables (Synthesis and timing,
-Reduced runs), and no such run has been finished. The RTL of that size passes
-``mt4_random``, ``mt4_directed`` and ``mt4_directed_random``
-(``dv/scripts/run_top.sh`` with the two defines in ``YSMT_VERILATOR_ARGS``).
+   ======================================  ==============================
+   Figure                                  Value
+   ======================================  ==============================
+   Flattening (nine Yosys runs)            151 s, at most 192 MiB
+   Build and test                          657 s
+   Verilator, reading and conversion       212 s, 1,317 MiB
+   C++ compile                             401 s
+   C++ written by Verilator                90 MB in 30 files
+   Test                                    9 s
+   Peak memory, largest process            1,317 MiB
+   Peak memory, all processes              3,538 MiB
+   ======================================  ==============================
+
+The checkpoint's macros (``fakeregfile_32x46``) have run in this test. The
+model of ``fakeregfile_64x64`` (the trace RAMs of the reorder buffer) has not,
+because the reorder buffer has not run at gate level.
+
+The commit and recovery cluster (``ysmt_commit_recovery``) holds the reorder
+buffer and its trace RAMs. Its flattening took 533 s and at most 3,921 MiB. In
+a first run the kernel stopped Verilator for lack of memory at 4.3 GB, when
+the shared machine had none left. In a second run with
+``GATE_MEMORY_LIMIT=6144``, Verilator took 5,745 MiB and wrote 159 MB of C++
+in 12 minutes, and the run was stopped when the first compile jobs brought the
+sum to 6,194 MiB. So the reorder buffer and the model of
+``fakeregfile_64x64`` have not run at gate level.
+
+The whole engine does not fit this machine. Scaled from the cluster by cells,
+flattening the engine would take about 14 GB in Yosys and building it at least
+18 GB in Verilator, which a 24 GB machine shared with layout runs cannot give.
+A reduced synthesis with eight spare registers of each class was started and
+stopped before it finished, because it shrinks only the free lists and busy
+tables, which hold 188,257 cells. Even without them 452,511 cells would remain,
+about 10 GB in Yosys and 13 GB in Verilator.
+
+The netlist of the ``make gate-x`` row comes from ``make synth-engine`` on the
+design with the age guard, before the ``RENAME_AGE`` register began to refuse a
+limit of 2, and was run with ``GATE_SYNTH`` naming its folder. Icarus compiled
+it in 460 s and simulated the 208 cycles in 215 s, in at most 7,433 MiB. The
+unknown data and status bits are not checked, and which bits they are has not
+been examined.
 
 Coverage
 --------
