@@ -1530,13 +1530,6 @@ stopped before it finished, because it shrinks only the free lists and busy
 tables, which hold 188,257 cells. Even without them 452,511 cells would remain,
 about 10 GB in Yosys and 13 GB in Verilator.
 
-The netlist of the ``make gate-x`` row comes from ``make synth-engine`` on the
-design with the age guard, before the ``RENAME_AGE`` register began to refuse a
-limit of 2, and was run with ``GATE_SYNTH`` naming its folder. Icarus compiled
-it in 460 s and simulated the 208 cycles in 215 s, in at most 7,433 MiB. The
-unknown data and status bits are not checked, and which bits they are has not
-been examined.
-
 Coverage
 --------
 
