@@ -1,5 +1,10 @@
+[tasks]
+prove
+reach
+
 [options]
-mode bmc
+prove: mode bmc
+reach: mode cover
 depth 10
 
 [engines]

@@ -183,6 +183,25 @@ module ysmt_core_formal
 
   // Check the properties of the chosen proof
 `ifdef YSMT_PROVE_RETIRE
+  // Reach two retire groups of every thread
+  logic [NumThreads-1:0][1:0] retire_groups_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_groups_q <= '0;
+    end else if (retire[0].valid && retire_groups_q[retire[0].thread] != 2'd2) begin
+      retire_groups_q[retire[0].thread] <= retire_groups_q[retire[0].thread] + 2'd1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        cover (retire_groups_q[thread] == 2'd2);
+      end
+    end
+  end
+
   ysmt_props_retire u_props_retire (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -192,6 +211,35 @@ module ysmt_core_formal
 `endif
 
 `ifdef YSMT_PROVE_REGS
+  // Reach every event that moves a register
+  logic release_any;
+  logic kill_any;
+
+  always_comb begin
+    release_any = 1'b0;
+    kill_any = 1'b0;
+    for (int slot = 0; slot < Width; slot++) begin
+      release_any = release_any || commit_release[slot].valid;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      kill_any = kill_any || (redirect[thread].valid && redirect[thread].kind == RedirectStop);
+    end
+  end
+
+  // Cover the walk-back step in a task of its own. Checked after the other three covers
+  // in one run, it stayed open for minutes, where alone it is found within a minute.
+  always_comb begin
+    if (rst_ni) begin
+`ifdef YSMT_REACH_WALK
+      cover (walk.valid);
+`else
+      cover (release_any);
+      cover (restore.valid);
+      cover (kill_any);
+`endif
+    end
+  end
+
 `define YSMT_FORMAL_REGS(NAME, CLASS, NUM, FREE, MAP)                         \
   ysmt_props_regs #(                                                          \
       .RegClass   (CLASS),                                                    \
