@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
 # Run the formal proofs
 #
-# Usage: scripts/formal.sh [NAME...]
+# Usage: scripts/formal.sh [NAME[:TASK]...]
 #
-# Every formal/NAME.sby is one proof. Proofs run side by side in YSMT_JOBS
-# slots, each under a wall-clock limit of FORMAL_TIMEOUT seconds. The table
-# gives the wall-clock time and the process time that sby reports. Only PASS
-# counts. A failed or undecided proof, a time-out, a missing tool or a status
-# line that cannot be read fails the run.
+# Every formal/NAME.sby is one proof, and every task of a file with a [tasks]
+# section is one run (NAME:TASK). Runs go side by side in YSMT_JOBS slots,
+# each under a wall-clock limit of FORMAL_TIMEOUT seconds. The table gives the
+# wall-clock time and the process time that sby reports. Only PASS counts. A
+# failed or undecided proof, a time-out, a missing tool or a status line that
+# cannot be read fails the run. A bounded run must come with a cover task of
+# the same depth in its file, and an unreached cover fails that task, because
+# a bound that holds none of the events proves nothing about them. A run listed
+# in formal/known_failures.list still counts as failed in the closing line, but
+# alone it does not make the exit status non-zero, as for the top-level tests.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -16,6 +21,7 @@ if [ -z "${YSMT_JOBS:-}" ]; then
 fi
 limit=${FORMAL_TIMEOUT:-1200}
 out=build/formal
+known_list=formal/known_failures.list
 
 # Check the tools
 missing=0
@@ -30,13 +36,66 @@ if [ $missing -ne 0 ]; then
   exit 1
 fi
 
-# Collect the proofs
+# List the tasks of one proof file, or nothing for a file without tasks
+tasks_of() {
+  awk '/^\[tasks\]/ {s = 1; next} /^\[/ {s = 0} s && NF && $1 !~ /^#/ {print $1}' "$1"
+}
+
+# Read one option of a task, from plain lines and from lines that name the task
+option_of() {
+  awk -v task="$2" -v key="$3" '
+    /^\[options\]/ {s = 1; next}
+    /^\[/ {s = 0}
+    !s || !NF {next}
+    {
+      rest = $0
+      colon = index($0, ":")
+      if (colon > 0) {
+        count = split(substr($0, 1, colon - 1), names, " ")
+        hit = 0
+        for (i = 1; i <= count; i++) if (names[i] == task) hit = 1
+        if (!hit) next
+        rest = substr($0, colon + 1)
+      }
+      split(rest, words, " ")
+      if (words[1] == key) value = words[2]
+    }
+    END {print value}' "$1"
+}
+
+# Split a run name into its file and task
+file_of() {
+  echo "formal/${1%%:*}.sby"
+}
+
+task_of() {
+  if [[ "$1" == *:* ]]; then
+    echo "${1#*:}"
+  fi
+}
+
+# Collect the runs, one per task
 names=()
+add_file() {
+  local name=$1 task found=0
+  while read -r task; do
+    names+=("$name:$task")
+    found=1
+  done < <(tasks_of "formal/$name.sby")
+  [ $found -eq 1 ] || names+=("$name")
+}
+
 if [ $# -gt 0 ]; then
-  names=("$@")
+  for name in "$@"; do
+    if [[ "$name" == *:* ]] || [ ! -f "formal/$name.sby" ]; then
+      names+=("$name")
+    else
+      add_file "$name"
+    fi
+  done
 else
   for file in formal/*.sby; do
-    [ -f "$file" ] && names+=("$(basename "$file" .sby)")
+    [ -f "$file" ] && add_file "$(basename "$file" .sby)"
   done
 fi
 if [ ${#names[@]} -eq 0 ]; then
@@ -44,12 +103,14 @@ if [ ${#names[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Describe the mode of one proof from its options and engine
+# Describe the mode of one run from its options and engine
 describe() {
-  local file=$1 mode depth engine
-  mode=$(awk '/^\[options\]/ {s = 1; next} /^\[/ {s = 0} s && $1 == "mode" {print $2}' "$file")
-  depth=$(awk '/^\[options\]/ {s = 1; next} /^\[/ {s = 0} s && $1 == "depth" {print $2}' "$file")
-  engine=$(awk '/^\[engines\]/ {s = 1; next} /^\[/ {s = 0} s && NF {print $1, $2; exit}' "$file")
+  local file task mode depth engine
+  file=$(file_of "$1")
+  task=$(task_of "$1")
+  mode=$(option_of "$file" "$task" mode)
+  depth=$(option_of "$file" "$task" depth)
+  engine=$(awk '/^\[engines\]/ {s = 1; next} /^\[/ {s = 0} s && NF {sub(/^[^ ]*: */, ""); print $1, $2; exit}' "$file")
   depth=${depth:-20}
   case "$mode" in
     bmc) echo "bmc depth $depth" ;;
@@ -65,15 +126,31 @@ describe() {
   esac
 }
 
-# Run one proof and write its result line
+# Name the cover task of the same file and depth as a bounded run
+cover_of() {
+  local name=$1 file depth task
+  file=$(file_of "$name")
+  depth=$(option_of "$file" "$(task_of "$name")" depth)
+  while read -r task; do
+    if [ "$(option_of "$file" "$task" mode)" = cover ] &&
+      [ "$(option_of "$file" "$task" depth)" = "$depth" ]; then
+      echo "${name%%:*}:$task"
+      return
+    fi
+  done < <(tasks_of "$file")
+}
+
+# Run one task and write its result line
 run_one() {
-  local name=$1 file=formal/$1.sby dir=$out/$1 start status rc verdict cpu
+  local name=$1 base=${1//:/_} proof=${1%%:*} task dir start status rc verdict cpu
+  task=$(task_of "$name")
+  dir=$out/$base
   start=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$out"
-  (cd formal && timeout -k 10 "$limit" nice -n 5 sby -f -d "../$dir" "$name.sby") >"$out/$name.log" 2>&1
+  (cd formal && timeout -k 10 "$limit" nice -n 5 sby -f -d "../$dir" "$proof.sby" $task) >"$out/$base.log" 2>&1
   rc=$?
-  status=$(grep -Eo 'DONE \([A-Z]+, rc=[0-9]+\)' "$out/$name.log" | tail -n 1)
+  status=$(grep -Eo 'DONE \([A-Z]+, rc=[0-9]+\)' "$out/$base.log" | tail -n 1)
   if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
     verdict=TIMEOUT
   elif [ -z "$status" ]; then
@@ -82,43 +159,74 @@ run_one() {
     verdict=$(echo "$status" | sed -E 's/DONE \(([A-Z]+),.*/\1/')
     [ "$verdict" = PASS ] && [ $rc -ne 0 ] && verdict=ERROR
   fi
-  cpu=$(grep -Eo 'Elapsed process time .*\(([0-9]+)\)' "$out/$name.log" | grep -Eo '[0-9]+\)$' | tr -d ')')
-  echo "$verdict $(($(date +%s) - start)) ${cpu:-?}" >"$out/$name.result"
+  cpu=$(grep -Eo 'Elapsed process time .*\(([0-9]+)\)' "$out/$base.log" | grep -Eo '[0-9]+\)$' | tr -d ')')
+  echo "$verdict $(($(date +%s) - start)) ${cpu:-?}" >"$out/$base.result"
 }
 
-# Start the proofs, at most YSMT_JOBS at a time
+# Read the known failures
+declare -A known
+if [ -f "$known_list" ]; then
+  while read -r name reason; do
+    [[ "${name:-}" =~ ^(#|$) ]] && continue
+    known[$name]=${reason:-listed}
+  done <"$known_list"
+fi
+
+# Start the runs, at most YSMT_JOBS at a time
 mkdir -p "$out"
-echo "formal: ${#names[@]} proofs, $YSMT_JOBS at a time, limit ${limit} s each"
+echo "formal: ${#names[@]} runs, $YSMT_JOBS at a time, limit ${limit} s each"
 running=0
 for name in "${names[@]}"; do
-  rm -f "$out/$name.result"
-  if [ ! -f "formal/$name.sby" ]; then
-    echo "MISSING 0" >"$out/$name.result"
+  base=${name//:/_}
+  rm -f "$out/$base.result"
+  task=$(task_of "$name")
+  if [ ! -f "$(file_of "$name")" ] ||
+    { [ -n "$task" ] && ! tasks_of "$(file_of "$name")" | grep -qx "$task"; }; then
+    echo "MISSING 0" >"$out/$base.result"
     continue
   fi
   if [ $running -ge "$YSMT_JOBS" ]; then
     wait -n
     running=$((running - 1))
   fi
-  echo "formal: starting $name ($(describe "formal/$name.sby"))"
+  echo "formal: starting $name ($(describe "$name"))"
   run_one "$name" &
   running=$((running + 1))
 done
 wait
 
-# Report every proof in list order
+# Report every run in list order
 failed=0
-printf '%-28s %-32s %-8s %-8s %s\n' proof mode status time cpu
+known_failed=0
+printf '%-30s %-32s %-8s %-8s %s\n' proof mode status time cpu
 for name in "${names[@]}"; do
+  base=${name//:/_}
   mode=missing
-  [ -f "formal/$name.sby" ] && mode=$(describe "formal/$name.sby")
-  read -r verdict seconds cpu <"$out/$name.result" 2>/dev/null || verdict=NORESULT
-  printf '%-28s %-32s %-8s %-8s %s\n' "$name" "$mode" "$verdict" "${seconds:-0} s" "${cpu:-?} s"
-  if [ "$verdict" != PASS ]; then
+  [ -f "$(file_of "$name")" ] && mode=$(describe "$name")
+  read -r verdict seconds cpu <"$out/$base.result" 2>/dev/null || verdict=NORESULT
+
+  # Fail a bounded run without a cover task of its depth
+  if [ "${mode%% *}" = bmc ] && [ "$verdict" = PASS ] && [ -z "$(cover_of "$name")" ]; then
+    verdict=NOCOVER
+  fi
+  printf '%-30s %-32s %-8s %-8s %s\n' "$name" "$mode" "$verdict" "${seconds:-0} s" "${cpu:-?} s"
+  if [ "$verdict" = NOCOVER ]; then
+    echo "  $(file_of "$name") has no cover task of the same depth"
+  elif [ "$verdict" != PASS ]; then
+    [ -f "$out/$base.log" ] && tail -n 5 "$out/$base.log" | sed 's/^/  /'
+  fi
+
+  # Count a listed failure apart, and name a listed run that now passes
+  if [ "$verdict" = PASS ]; then
+    [ -n "${known[$name]:-}" ] && echo "  listed as a known failure, it now passes"
+  elif [ -n "${known[$name]:-}" ]; then
+    echo "  known issue: ${known[$name]}"
+    known_failed=$((known_failed + 1))
+  else
     failed=$((failed + 1))
-    [ -f "$out/$name.log" ] && tail -n 5 "$out/$name.log" | sed 's/^/  /'
   fi
 done
 
-echo "formal: $((${#names[@]} - failed)) passed, $failed failed"
+[ $known_failed -ne 0 ] && echo "formal: $known_failed known issues"
+echo "formal: $((${#names[@]} - failed - known_failed)) passed, $((failed + known_failed)) failed"
 [ "$failed" -eq 0 ]
