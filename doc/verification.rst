@@ -1043,21 +1043,38 @@ Formal checks
 SymbiYosys proves the register and retire invariants on the two-thread build
 with eight spare registers per class (``YSMT_NUM_THREADS=2``,
 ``YSMT_INT_SPARE=8``, ``YSMT_FP_SPARE=8``), which has 71 integer and 72 FP
-physical registers. No other size is reduced. You run every proof with::
+physical registers. ``regs_partition`` also reduces the reorder buffer to two
+rows of four entries (``YSMT_ROB_ROWS=2``). The 24 checkpoints are kept,
+because no define sets their number. No other size is reduced. You run every
+proof with::
 
    make formal
 
-``scripts/formal.sh`` runs each ``formal/NAME.sby`` with ``sby`` as one proof,
-``YSMT_JOBS`` of them at a time and each under ``nice -n 5``, and
-``FORMAL_TIMEOUT`` sets the wall-clock limit of one proof in seconds (1,200).
-Named proofs can be run alone, for example ``bash scripts/formal.sh
-free_list_int``. The script prints one line per proof with its name, its mode
-(``bmc depth N``, ``prove by induction depth N`` or ``prove by pdr``), its
-status, its wall-clock time and the process time that ``sby`` reports, and it
-exits non-zero unless every proof reports ``PASS``. A failed or undecided
-proof, a time-out, a missing tool or file and a log without a final status all
-fail the target. The logs are in ``build/formal/NAME.log`` and the work folders
-in ``build/formal/NAME``.
+``scripts/formal.sh`` runs each ``formal/NAME.sby`` with ``sby``. A file with a
+``[tasks]`` section gives one run per task, named ``NAME:TASK``, and a file
+without one gives a single run named ``NAME``. The runs go ``YSMT_JOBS`` at a
+time, each under ``nice -n 5``, and ``FORMAL_TIMEOUT`` sets the wall-clock
+limit of one run in seconds (1,200). Named proofs or tasks can be run alone,
+for example ``bash scripts/formal.sh free_list_int`` or ``bash
+scripts/formal.sh regs_partition:walk``. The script prints one line per run
+with its name, its mode (``bmc depth N``, ``cover depth N``, ``prove by
+induction depth N`` or ``prove by pdr``), its status, its wall-clock time and
+the process time that ``sby`` reports. A failed or undecided proof, a
+time-out, a missing tool or file and a log without a final status all fail
+the run. The logs are in ``build/formal/NAME_TASK.log`` (``NAME.log`` for a
+file without tasks) and the work folders beside them.
+
+A bounded proof must show that its depth holds the events it is about. Every
+file with a ``bmc`` task therefore also has ``cover`` tasks, which run the same
+harness in SymbiYosys cover mode. A cover statement that is not reached within
+the depth of its task fails that task, and a ``bmc`` task without a ``cover``
+task of the same depth in its file is reported as ``NOCOVER`` and fails.
+
+A run listed in ``formal/known_failures.list`` with its reason is reported as
+a known issue. It is counted as failed in the closing line of the script, but
+alone it does not make the exit status non-zero, which is the rule of
+``dv/tests/known_failures.list`` for the top-level tests. A listed run that
+passes is named in the output, so that its line can be removed.
 
 The Yosys front end (``read_slang``) takes immediate assertions, so each
 property is computed in a checker module of ``dv/props`` and asserted there.
@@ -1069,15 +1086,22 @@ top-level test, at the full size.
 
 .. table:: Formal proofs
 
-   ==================  ============================  ======================  ======
-   Proof               Scope                         Mode                    Status
-   ==================  ============================  ======================  ======
-   ``free_list_int``   ``ysmt_free_list``, integer   k-induction, depth 2    PASS
-   ``free_list_fp``    ``ysmt_free_list``, FP        k-induction, depth 2    PASS
-   ``regs_partition``  Rename and commit clusters,   Bounded, depth 4        PASS
-                       both register classes
-   ``retire_order``    Rename and commit clusters    Bounded, depth 10       PASS
-   ==================  ============================  ======================  ======
+   ==========================  ==============================  ====================  ===============
+   Run                         Scope                           Mode                  Status
+   ==========================  ==============================  ====================  ===============
+   ``free_list_int``           ``ysmt_free_list``, integer     k-induction, depth 2  PASS
+   ``free_list_fp``            ``ysmt_free_list``, FP          k-induction, depth 2  PASS
+   ``regs_partition:prove``    Rename and commit clusters,     Bounded, depth 4      Known failure,
+                               both register classes, two                            ``NOCOVER``
+                               reorder buffer rows
+   ``regs_partition:reach``    The same, covers of a commit    Cover, depth 9        PASS
+                               release, a restore and a kill
+   ``regs_partition:walk``     The same, cover of a walk-back  Cover, depth 9        PASS
+                               step
+   ``retire_order:prove``      Rename and commit clusters      Bounded, depth 10     PASS
+   ``retire_order:reach``      The same, covers of two retire  Cover, depth 10       PASS
+                               groups of each thread
+   ==========================  ==============================  ====================  ===============
 
 .. table:: Properties and their twins
 
@@ -1138,12 +1162,32 @@ engine as follows:
   wake, kill and start controls are free inputs in every cycle.
 
 From the timing tables of the interface, the first group of a thread can be
-taken in cycle 2 and dispatched at the end of cycle 3, a mispredict flush with
-its restore comes no earlier than cycle 5, the first walk-back step in cycle 7,
-the first commit release in cycle 6, the first retire slot in cycle 8 and the
-first flush of a head event in cycle 8. Depth 10 therefore reaches renames,
-commits, restores, walk-back steps, kills and parks, but not a second group
-after a walked-back full flush.
+taken in cycle 2 and dispatched at the end of cycle 3. The cover tasks give
+the first step (step 0 is the reset cycle) in which each event that moves a
+register or a retire group is reached on this harness:
+
+=====================================  ==========================  ====
+Cover statement                        Task                        Step
+=====================================  ==========================  ====
+A commit releases a register           ``regs_partition:reach``    5
+(``commit_release_o``)
+A mispredict restores a checkpoint     ``regs_partition:reach``    5
+(``restore_o``)
+A kill is taken (a ``RedirectStop``    ``regs_partition:reach``    5
+redirect)
+A walk-back step (``walk_o``)          ``regs_partition:walk``     8
+Two retire groups of thread 0          ``retire_order:reach``      9
+Two retire groups of thread 1          ``retire_order:reach``      9
+=====================================  ==========================  ====
+
+The walk-back step has a task of its own because the solver found it alone
+in step 8 within a minute, while checked after the other three in one run
+it was still open after more than five minutes in two runs. A depth of 9
+therefore holds all four register events, and the depth 10 of
+``retire_order`` holds two retire groups of each thread. Cover mode also
+evaluates the assertions along every trace that it writes, and the partition
+held along each of these traces, which is one run through each event and not
+a proof.
 
 ``regs_partition`` counts the places of every physical register of each
 class in every cycle. A register is in exactly one place:
@@ -1158,8 +1202,9 @@ class in every cycle. A register is in exactly one place:
   of a walk-back step on ``walk_o``, or of a commit release on
   ``commit_release_o``.
 
-The proof reads the first ten rows of the reorder buffer, which is every row
-that ten cycles can allocate, and also asserts that no later row is owned.
+The proof reads both rows of the reduced reorder buffer. The checker also
+asserts that no row past the rows it reads is owned, which holds trivially
+here.
 
 ``retire_order`` keeps per thread the sequence number that its next retired
 micro-op must have, starting from 0 after reset. Every retire group must start
@@ -1179,33 +1224,64 @@ The machine was shared with other builds and layout runs, so the wall-clock
 times are well above those of an idle machine. The process time is the CPU
 time of the proof as ``sby`` reports it.
 
-==================  ===========  ============  ===================================
-Proof               Wall clock   Process time  Result
-==================  ===========  ============  ===================================
-``free_list_int``   357 s        68 s          PASS
-``free_list_fp``    358 s        65 s          PASS
-``regs_partition``  239 s        284 s         PASS at depth 4
-``retire_order``    155 s        145 s         PASS
-==================  ===========  ============  ===================================
+==========================  ===========  ============  ===================================
+Run                         Wall clock   Process time  Result
+==========================  ===========  ============  ===================================
+``free_list_int``           357 s        68 s          PASS
+``free_list_fp``            358 s        65 s          PASS
+``regs_partition:prove``    1,298 s      200 s         Known failure, ``NOCOVER``
+                                                       (the depth-4 bound passed)
+``regs_partition:reach``    1,552 s      170 s         PASS, three covers in step 5
+``regs_partition:walk``     1,525 s      180 s         PASS, the cover in step 8
+``retire_order:prove``      1,248 s      164 s         PASS
+``retire_order:reach``      1,397 s      231 s         PASS, both covers in step 9
+==========================  ===========  ============  ===================================
 
 The free-list rows come from ``make formal`` in the last full run of
 ``.ci/run`` on six cores, beside the other CI targets. The cluster rows come
-from ``bash scripts/formal.sh regs_partition retire_order`` on the current
-harness, which drives the age limit of the rename choice, on six cores of a
-shared machine (load average about 20).
+from ``bash scripts/formal.sh`` with the named tasks, ``YSMT_JOBS`` of 2 or 3
+and ``FORMAL_TIMEOUT=3600`` under ``taskset -c 0-3``, on a machine whose eight
+cores were all busy (load average 30 to 40). The two cover tasks of
+``regs_partition`` were started under the default limit of 1,200 s and were
+let run past it, because the Yosys front end alone took about 20 minutes on
+that load. On such a load the wall-clock limit of 1,200 s fails the cluster
+runs, and ``make formal`` has not been timed on an idle machine since the
+cover tasks were added. The five cluster runs took 164 s to 231 s of process
+time each, against 145 s and 284 s for the two cluster proofs before.
 
-``regs_partition`` runs at depth 4, because deeper runs do not finish. At
-depth 10 with ``yices`` the assertions of steps 0 to 3 passed and step 4, the
-first with a dispatched group in the reorder buffer, was still undecided after
-13 minutes of solver time. At depth 6 with ``bitwuzla`` step 4 was still
-undecided after 6 minutes. The depth-4 run therefore checks the partition
-only from reset through the first groups in R1 and R2, before any entry
-reaches the reorder buffer, a commit, a restore or a walk-back. The partition
-of the full build under all of these is checked by its twin
-``RegisterPartition`` in every top-level test. ``retire_order`` passed with a limit of
-3,600 s. The default limit of one proof is 1,200 s, so that the cluster
-proofs finish on a shared machine. A run of ``retire_order`` at depth 12 checked steps 0
-to 10 without a failure before its 900 s limit stopped it.
+``regs_partition:prove`` runs at depth 4, because deeper runs do not finish,
+and it is listed in ``formal/known_failures.list``. Depth 4 ends before the
+first group reaches the reorder buffer, so it holds none of the four register
+events and ``make formal`` reports it as ``NOCOVER``. It checks the partition
+only from reset through the first groups in R1 and R2. The partition of the
+full build under commits, restores, walk-backs and kills is checked by its
+twin ``RegisterPartition`` in every top-level test, not by a proof. These
+attempts to go deeper did not finish:
+
+======================================================  ==================================
+Run                                                     Result
+======================================================  ==================================
+Full reorder buffer, ``bmc`` depth 10, ``yices``        Step 4 undecided after 13 min
+Full reorder buffer, ``bmc`` depth 6, ``bitwuzla``      Step 4 undecided after 6 min
+Two rows, ``bmc`` depth 10, ``yices``                   Step 4 undecided after 15 min
+Two rows, ``bmc`` depth 9, ``abc bmc3``                 Step 4 undecided after 9 min
+Two rows, k-induction depth 3, ``yices``                Base case passed, induction step
+                                                        undecided after 22 min
+======================================================  ==================================
+
+Step 4 is the first step with a dispatched group in the reorder buffer. The
+k-induction run had no helper invariants, so even a finished step would most
+likely have returned a counterexample from an unreachable state. An inductive
+proof needs invariants that tie the free list to the allocation masks, the
+checkpoint snapshots and masks to the map tables, and the reorder buffer
+entries to the set of registers awaiting release. An assume-guarantee split,
+with the release and restore streams of the commit cluster as constrained
+inputs of the register cluster, has not been tried.
+
+``retire_order`` passed with a limit of 3,600 s. The default limit of one run
+is 1,200 s, so that the cluster proofs finish on a shared machine. A run of
+``retire_order`` at depth 12 checked steps 0 to 10 without a failure before
+its 900 s limit stopped it.
 ``free_list_int`` passed at depth 2 with ``bitwuzla``, and the same proof with
 ``yices`` at depth 3 or depth 1 and with ``abc pdr`` did not finish within
 300 s to 400 s, so the engine and depth of the two free-list proofs are chosen
@@ -1339,8 +1415,9 @@ What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cluster proofs are bounded, ``retire_order`` at depth 10 and
-``regs_partition`` at depth 4, and they do not cover the issue queues,
-wakeups, load status, replay or the share registers. The checkpoint snapshots
+``regs_partition`` at depth 4 on a two-row reorder buffer. Depth 4 holds none
+of the commit releases, restores, walk-backs and kills. Neither proof covers
+the issue queues, wakeups, load status, replay or the share registers. The checkpoint snapshots
 are checked only when a restore writes them back. The full-size build is
 checked only by the twins in the top-level tests.
 
