@@ -1245,8 +1245,11 @@ cores were all busy (load average 30 to 40). The two cover tasks of
 ``regs_partition`` were started under the default limit of 1,200 s and were
 let run past it, because the Yosys front end alone took about 20 minutes on
 that load. On such a load the wall-clock limit of 1,200 s fails the cluster
-runs, and ``make formal`` has not been timed on an idle machine since the
-cover tasks were added. The five cluster runs took 164 s to 231 s of process
+runs. A later ``make formal`` with ``YSMT_JOBS=4`` under ``taskset -c 0-3``, at
+a load average of about 28, took 1,260 s of wall-clock time and exited 0 with
+11 runs passed and ``regs_partition:prove`` as its one known issue. The
+cluster runs took 342 s to 698 s each in it. ``make formal`` has not been
+timed on an idle machine since the cover tasks were added. The five cluster runs took 164 s to 231 s of process
 time each, against 145 s and 284 s for the two cluster proofs before.
 
 ``regs_partition:prove`` runs at depth 4, because deeper runs do not finish,
