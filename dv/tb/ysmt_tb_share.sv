@@ -45,6 +45,8 @@ module ysmt_tb_share
   localparam logic [31:0] VersionValue = 32'h0000_0100;
   localparam int unsigned RenameAgeReset = 16;
   localparam int unsigned AgeLimitLag = 4;
+  localparam int unsigned AgeWriteLag = 2;
+  localparam logic [255:0] RenameAgeRefused = 256'h4;
   localparam int unsigned AgePointerPasses = NumThreads - 1;
   localparam logic [11:0] AddrThreadBase = 12'h100;
   localparam logic [11:0] AddrShareBase = 12'h200;
@@ -64,6 +66,8 @@ module ysmt_tb_share
   logic        [15:0] replay_decay;
   logic        [ 7:0] rename_age;
   int unsigned        age_limit_history        [ AgeLimitLag];
+  int unsigned        minimum_history          [  NumThreads] [    NumResources] [AgeLimitLag];
+  bit                 static_history           [ AgeLimitLag];
 
   // Occupancy bounds
   int                 ceiling                  [  NumThreads] [    NumResources];
@@ -83,6 +87,7 @@ module ysmt_tb_share
 
   // Minimum guarantee
   longint             starved                  [  NumThreads];
+  bit                 starve_failed            [  NumThreads];
   longint             waited                   [  NumThreads];
   longint             longest_wait             [  NumThreads];
   longint             lost_to_fewer            [  NumThreads];
@@ -113,6 +118,24 @@ module ysmt_tb_share
   int unsigned        longest_aged_limit       [  NumThreads];
   longint             aged_checked             [  NumThreads];
   longint             aged_chosen;
+  longint             age_written_at;
+  logic        [ 7:0] age_written_from;
+  int unsigned        age_floor                [  NumThreads];
+  bit                 age_write_spanned        [  NumThreads];
+  longint             age_write_spans;
+  longint             age_write_aged;
+  longint             age_writes_seen;
+  longint             longest_run_after_write  [  NumThreads];
+
+  // Static mode turned on while threads may be aged
+  longint             static_switch_at;
+  bit                 static_settling          [  NumThreads];
+  longint             static_settle_cycles;
+  longint             longest_settle_starve;
+  longint             static_switches;
+  longint             static_aged;
+  longint             static_aged_small;
+  bit                 static_aged_counted;
 
   // Cover points
   longint             lent_wakes;
@@ -289,7 +312,67 @@ module ysmt_tb_share
     replay_threshold = 16'd24;
     replay_decay = 16'd16;
     rename_age = 8'(RenameAgeReset);
-    for (int h = 0; h < AgeLimitLag; h++) age_limit_history[h] = RenameAgeReset;
+    age_written_at = cycle - 2 * AgeLimitLag;
+    age_written_from = rename_age;
+    static_switch_at = cycle - 2 * AgeLimitLag;
+    for (int h = 0; h < AgeLimitLag; h++) begin
+      age_limit_history[h] = RenameAgeReset;
+      static_history[h] = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        for (int r = 0; r < NumResources; r++) minimum_history[t][r][h] = int'(shares[t][r].minimum);
+      end
+    end
+  endfunction
+
+  // Answer the engine gives to a RENAME_AGE write
+  function automatic bit rename_age_refused(logic [7:0] value);
+    return RenameAgeRefused[value];
+  endfunction
+
+  // Shift the limits of this cycle into their histories
+  // A write applies to choices from the second cycle after its access phase, so around a write
+  // every check takes the value that allows the engine more.
+  function automatic void take_limit_history();
+    for (int h = AgeLimitLag - 1; h > 0; h--) begin
+      age_limit_history[h] = age_limit_history[h-1];
+      static_history[h] = static_history[h-1];
+      for (int t = 0; t < NumThreads; t++) begin
+        for (int r = 0; r < NumResources; r++) minimum_history[t][r][h] = minimum_history[t][r][h-1];
+      end
+    end
+    age_limit_history[0] = rename_age;
+    static_history[0] = static_mode;
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int r = 0; r < NumResources; r++) minimum_history[t][r][0] = int'(limit(t, r).minimum);
+    end
+  endfunction
+
+  // Smallest minimum of the last cycles
+  function automatic int minimum_in_force(int t, int r);
+    int smallest;
+    smallest = minimum_history[t][r][0];
+    for (int h = 1; h < AgeLimitLag; h++) begin
+      if (minimum_history[t][r][h] < smallest) smallest = minimum_history[t][r][h];
+    end
+    return smallest;
+  endfunction
+
+  // Static mode in every one of the last cycles
+  function automatic bit static_settled();
+    for (int h = 0; h < AgeLimitLag; h++) begin
+      if (!static_history[h]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Longest run of passes in progress, for stimulus that waits for an aged thread
+  function automatic int unsigned longest_run_now();
+    int unsigned longest;
+    longest = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (aged_run[t] > longint'(longest)) longest = int'(aged_run[t]);
+    end
+    return longest;
   endfunction
 
   // Largest age limit of the last cycles, zero when any of them turned the guard off
@@ -306,10 +389,14 @@ module ysmt_tb_share
   function automatic void reset_threads();
     for (int t = 0; t < NumThreads; t++) begin
       starved[t] = 0;
+      starve_failed[t] = 0;
       waited[t] = 0;
       deserved_prev[t] = 0;
       aged_run[t] = 0;
       aged_run_limit[t] = 0;
+      age_floor[t] = 0;
+      age_write_spanned[t] = 0;
+      static_settling[t] = 0;
       cut_short_at[t] = cycle - CutShortWait;
       for (int r = 0; r <= NumResources; r++) group_needs[t][r] = 0;
       head_seen[t] = '0;
@@ -366,13 +453,20 @@ module ysmt_tb_share
       return;
     end
     if (apb_paddr_i == AddrRenameAge) begin
-      if (apb_pwrite_i && apb_pwdata_i[7:0] == 8'd2) begin
-        if (!apb_pslverr_i) fail("RENAME_AGE write of 2 answered without an error");
+      if (apb_pwrite_i && rename_age_refused(apb_pwdata_i[7:0])) begin
+        if (!apb_pslverr_i)
+          fail($sformatf("RENAME_AGE write of %0d answered without an error", apb_pwdata_i[7:0]));
+        else $display("[%0d] SHARE: age limit %0d refused", cycle, apb_pwdata_i[7:0]);
       end else if (apb_pslverr_i) begin
-        fail("access to RENAME_AGE answered with an error");
+        fail($sformatf("%s of RENAME_AGE (%0d) answered with an error",
+                       apb_pwrite_i ? "write" : "read", apb_pwdata_i[7:0]));
       end else if (apb_pwrite_i) begin
+        age_written_from = rename_age;
         rename_age = apb_pwdata_i[7:0];
-        $display("[%0d] SHARE: age limit %0d", cycle, rename_age);
+        age_written_at = cycle;
+        age_writes_seen++;
+        $display("[%0d] SHARE: age limit %0d, was %0d, longest run of passes in progress %0d",
+                 cycle, rename_age, age_written_from, longest_run_now());
       end else if (apb_prdata_i != {24'b0, rename_age}) begin
         fail($sformatf("RENAME_AGE reads %h, expected %h", apb_prdata_i, {24'b0, rename_age}));
       end
@@ -388,8 +482,14 @@ module ysmt_tb_share
         if (apb_paddr_i == AddrMode) begin
           if (static_mode != apb_pwdata_i[0]) begin
             static_mode = apb_pwdata_i[0];
-            $display("[%0d] SHARE: %s mode from the next cycle", cycle,
-                     static_mode ? "static" : "dynamic");
+            $display("[%0d] SHARE: %s mode from the next cycle, longest run of passes in progress %0d, age limit %0d",
+                     cycle, static_mode ? "static" : "dynamic", longest_run_now(), rename_age);
+            if (static_mode) begin
+              static_switch_at = cycle;
+              static_switches++;
+              static_aged_counted = 0;
+              for (int tt = 0; tt < NumThreads; tt++) static_settling[tt] = 1;
+            end
             for (int tt = 0; tt < NumThreads; tt++) begin
               for (int rr = 0; rr < NumResources; rr++) limit_changed(tt, rr);
             end
@@ -613,6 +713,9 @@ module ysmt_tb_share
       int unsigned rob_held;
       bit under_rob;
       int unsigned age_limit;
+      int unsigned run_bound;
+      longint bound;
+      bit settling;
 
       for (int r = 0; r <= NumResources; r++) begin
         recent[r] = 0;
@@ -636,9 +739,9 @@ module ysmt_tb_share
       tail = tail_all[t] - seq_t'(fe_accept_i[t]);
       rob_held = rows_from(head_seen[t], seq_span(head_seen[t], tail)) * RobRowUnits;
       if (int'(tail) % RobRowUnits == 0) rob_held += RobRowUnits;
-      if (rob_held > int'(limit(t, ResRob).minimum)) deserves = 0;
+      if (rob_held > minimum_in_force(t, ResRob)) deserves = 0;
       for (int r = ResIq0; r < NumResources; r++) begin
-        if (needs[r] && int'(occupancy(t, r)) + recent[r] + 1 > int'(limit(t, r).minimum))
+        if (needs[r] && int'(occupancy(t, r)) + recent[r] + 1 > minimum_in_force(t, r))
           deserves = 0;
       end
 
@@ -653,8 +756,11 @@ module ysmt_tb_share
 
       // Count the passes of a thread under its ROB minimum against the age guard's bound
       // The run restarts whenever the guard may have been off, so it never counts more passes
-      // than the engine's age.
-      under_rob = inflight_prev[t] < int'(limit(t, ResRob).minimum);
+      // than the engine's age. Around a write of the limit the bound is the larger value. From
+      // the first choice that uses a new limit, a run that began before it is bounded by the new
+      // limit or by its passes at that choice, whichever is larger, because an age that already
+      // reaches the new limit is aged at once.
+      under_rob = inflight_prev[t] < minimum_in_force(t, ResRob);
       age_limit = age_limit_in_force();
       if (fe_accept_i[t] != 0 && !static_mode && aged_run_limit[t] != 0 &&
           aged_run[t] >= longint'(aged_run_limit[t]))
@@ -663,42 +769,82 @@ module ysmt_tb_share
       begin
         aged_run[t] = 0;
         aged_run_limit[t] = age_limit;
+        age_floor[t] = 0;
+        age_write_spanned[t] = 0;
       end else begin
         aged_run[t]++;
         aged_checked[t]++;
         if (age_limit > aged_run_limit[t]) aged_run_limit[t] = age_limit;
+        run_bound = aged_run_limit[t];
+        if (cycle > age_written_at + AgeWriteLag) begin
+          run_bound = (age_floor[t] > int'(rename_age)) ? age_floor[t] : int'(rename_age);
+          if (age_write_spanned[t]) begin
+            age_write_spans++;
+            if (age_floor[t] >= int'(rename_age) || age_floor[t] >= int'(age_written_from))
+              age_write_aged++;
+            age_write_spanned[t] = 0;
+          end
+        end
         if (aged_run[t] > longest_aged_run[t]) begin
           longest_aged_run[t]   = aged_run[t];
-          longest_aged_limit[t] = aged_run_limit[t];
+          longest_aged_limit[t] = run_bound;
         end
-        if (aged_run[t] == longint'(aged_run_limit[t] + AgePointerPasses + 1)) begin
+        if (cycle > age_written_at + AgeWriteLag && cycle <= age_written_at + 64 &&
+            aged_run[t] > longest_run_after_write[t])
+          longest_run_after_write[t] = aged_run[t];
+        if (aged_run[t] == longint'(run_bound + AgePointerPasses + 1)) begin
           fail($sformatf(
                "thread %0d under its ROB minimum (%0d in flight, minimum %0d) passed over in %0d choices in a row, age limit %0d (bound %0d)",
                t,
                inflight_prev[t],
-               limit(t, ResRob).minimum,
+               minimum_in_force(t, ResRob),
                aged_run[t],
-               aged_run_limit[t],
-               aged_run_limit[t] + AgePointerPasses
+               run_bound,
+               run_bound + AgePointerPasses
                ));
         end
       end
+
+      // Passes at the first choice that uses a new limit
+      if (cycle == age_written_at + AgeWriteLag) begin
+        age_floor[t] = int'(aged_run[t]);
+        age_write_spanned[t] = aged_run[t] != 0 && age_written_from != rename_age;
+      end
+
+      // Ages are kept across a switch to static mode until the thread is renamed or ineligible
+      if (!static_mode) static_settling[t] = 0;
+      else if (cycle > static_switch_at + AgeWriteLag &&
+               (fe_accept_i[t] != 0 || !fe_valid_i[t] || status_i[t].state != ThreadRunning ||
+                flush_i[t].valid))
+        static_settling[t] = 0;
 
       // Count the cycles in which the thread is passed over
       // In dynamic mode a thread with no more micro-ops in flight may win the choice, so such a
       // cycle ends the count. Static mode rotates, so every other winner counts.
       if (fe_accept_i[t] != 0 || !deserves || !deserved_prev[t]) begin
         starved[t] = 0;
+        starve_failed[t] = 0;
         waited[t]  = 0;
       end else begin
         waited[t]++;
         if (waited[t] > longest_wait[t]) longest_wait[t] = waited[t];
-        if (!static_mode && chosen_before(t)) begin
+        if (!static_settled() && chosen_before(t)) begin
           starved[t] = 0;
+          starve_failed[t] = 0;
           lost_to_fewer[t]++;
         end else begin
           starved[t]++;
           guard_cycles[t]++;
+
+          // Threads aged in dynamic mode may still go ahead after a switch to static mode
+          settling = 0;
+          for (int other = 0; other < NumThreads; other++) settling |= static_settling[other];
+          bound = starve_bound;
+          if (static_mode && settling) begin
+            bound += AgePointerPasses;
+            if (starved[t] > starve_bound) static_settle_cycles++;
+            if (starved[t] > longest_settle_starve) longest_settle_starve = starved[t];
+          end
           if (trace_minimums)
             $display(
                 "[%0d] SHARE trace: thread %0d passed over %0d, winner %0d, in flight %0d against %0d",
@@ -709,8 +855,10 @@ module ysmt_tb_share
                 winner >= 0 ? inflight_prev[winner] : 0,
                 inflight_prev[t]
             );
-          if (starved[t] > longest_starve[t]) longest_starve[t] = starved[t];
-          if (starved[t] == starve_bound + 1) begin
+          if (!(static_mode && settling) && starved[t] > longest_starve[t])
+            longest_starve[t] = starved[t];
+          if (starved[t] > bound && !starve_failed[t]) begin
+            starve_failed[t] = 1;
             fail($sformatf(
                  "thread %0d below its minimums (rob %0d iq %0d %0d mq %0d fq %0d int %0d fp %0d) not renamed for %0d cycles",
                  t,
@@ -730,6 +878,22 @@ module ysmt_tb_share
       presented_prev[t] = fe_valid_i[t];
     end
     for (int t = 0; t < NumThreads; t++) inflight_prev[t] = in_flight(t);
+
+    // A thread aged at one of the first choices after a switch to static mode
+    // Only a limit of three or more counts, because below it threads are aged in static mode too.
+    if (cycle > static_switch_at && cycle <= static_switch_at + AgeWriteLag &&
+        age_limit_in_force() != 0 && !static_aged_counted) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        if (aged_run[t] >= longint'(age_limit_in_force())) begin
+          if (age_limit_in_force() >= AgePointerPasses) static_aged++;
+          else static_aged_small++;
+          static_aged_counted = 1;
+          $display("[%0d] SHARE: thread %0d aged after %0d passes at a choice after the switch to static mode, age limit %0d",
+                   cycle, t, aged_run[t], age_limit_in_force());
+          break;
+        end
+      end
+    end
   endfunction
 
   // A prefix that ended before a micro-op that the branch and serializing rules would let in
@@ -946,6 +1110,15 @@ module ysmt_tb_share
     errors = 0;
     lent_wakes = 0;
     aged_chosen = 0;
+    age_write_spans = 0;
+    age_write_aged = 0;
+    age_writes_seen = 0;
+    static_settle_cycles = 0;
+    longest_settle_starve = 0;
+    static_switches = 0;
+    static_aged = 0;
+    static_aged_small = 0;
+    static_aged_counted = 0;
     double_flush_last_reg = 0;
     double_flush_cycles = 0;
     checkpoint_full_branches = 0;
@@ -994,6 +1167,7 @@ module ysmt_tb_share
       guard_cycles[t] = 0;
       longest_aged_run[t] = 0;
       longest_aged_limit[t] = 0;
+      longest_run_after_write[t] = 0;
       aged_checked[t] = 0;
       lent_cycles[t] = 0;
       throttled_cycles[t] = 0;
@@ -1016,8 +1190,7 @@ module ysmt_tb_share
       take_throttle();
       check_caps();
       take_serial();
-      for (int h = AgeLimitLag - 1; h > 0; h--) age_limit_history[h] = age_limit_history[h-1];
-      age_limit_history[0] = rename_age;
+      take_limit_history();
       check_minimums();
       count_double_flush();
       take_accepts();
@@ -1103,12 +1276,21 @@ module ysmt_tb_share
           t, guard_cycles[t], longest_starve[t], starve_bound, lost_to_fewer[t], longest_wait[t],
           lent_cycles[t], throttled_cycles[t]);
       $display(
-          "SHARE thread %0d age guard: %0d passes under its ROB minimum checked, longest run %0d (age limit %0d, bound %0d)",
+          "SHARE thread %0d age guard: %0d passes under its ROB minimum checked, longest run %0d (age limit %0d, bound %0d), longest run within 64 cycles after a limit write %0d",
           t, aged_checked[t], longest_aged_run[t], longest_aged_limit[t],
-          longest_aged_limit[t] + AgePointerPasses);
+          longest_aged_limit[t] + AgePointerPasses, longest_run_after_write[t]);
     end
     $display("SHARE cover: %0d threads renamed after passes that reached the age limit", aged_chosen);
     require_cover("aged_chosen", aged_chosen);
+    $display(
+        "SHARE cover: %0d age limit writes, %0d runs of passes across a change of the limit, %0d of them aged at the first choice under the new limit",
+        age_writes_seen, age_write_spans, age_write_aged);
+    require_cover("age_write_aged", age_write_aged);
+    $display(
+        "SHARE cover: %0d switches to static mode, %0d with a thread aged at a first static choice under a limit of %0d or more and %0d under a smaller limit, %0d passes beyond the minimum bound while ages from dynamic mode were kept (longest run %0d, bound %0d)",
+        static_switches, static_aged, AgePointerPasses, static_aged_small, static_settle_cycles,
+        longest_settle_starve, starve_bound + AgePointerPasses);
+    require_cover("static_aged", static_aged);
     $display(
         "SHARE cover: %0d wakes with shares lent out, %0d double flushes with integer registers taken at the pool limit, %0d branches renamed behind eight unresolved under shares",
         lent_wakes, double_flush_last_reg, checkpoint_full_branches);
