@@ -299,6 +299,10 @@ module ysmt_tb_cover
       |(status_miss_throttled()));
   share_above_lowered_cap: cover property (@(posedge clk_i) disable iff (!rst_ni)
       above_cap > $past(above_cap));
+  share_age_write_aged: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ysmt_tb_top.u_share.age_write_aged > $past(ysmt_tb_top.u_share.age_write_aged));
+  share_static_aged: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ysmt_tb_top.u_share.static_aged > $past(ysmt_tb_top.u_share.static_aged));
 
   function automatic logic redirect_kind_seen(redirect_kind_e kind);
     logic seen;

@@ -23,6 +23,8 @@ module ysmt_tb_top;
   localparam logic [11:0] OffsetIssued = 12'h014;
   localparam int unsigned ThreadStride = 32;
   localparam longint LentWaitLimit = 4000;
+  localparam longint RegWriteWaitLimit = 5000;
+  localparam int unsigned RegWriteRunCap = 8;
   localparam logic [11:0] AddrConfig = 12'h004;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
@@ -130,6 +132,18 @@ module ysmt_tb_top;
   string                                          share_reg_test;
   bit                                             share_first_access;
   longint                                         wake_when_lent;
+
+  // Register writes in mid-traffic
+  string                                          reg_writes;
+  string                                          reg_write_names [$];
+  int unsigned                                    reg_write_values[$];
+  longint                                         reg_write_delays[$];
+  longint                                         reg_writes_from;
+  longint                                         reg_write_gap;
+  int unsigned                                    aged_lead;
+  int                                             reg_write_next;
+  longint                                         reg_write_last;
+  longint                                         reg_write_waiting;
   // Replay settings and counts read at the end
   bit                                             replay_write;
   int unsigned                                    replay_threshold;
@@ -352,6 +366,13 @@ module ysmt_tb_top;
     if (!$value$plusargs("share_reg_test=%s", share_reg_test)) share_reg_test = "";
     share_first_access = $test$plusargs("share_first_access");
     if (!$value$plusargs("wake_when_lent=%d", wake_when_lent)) wake_when_lent = 0;
+    if (!$value$plusargs("reg_writes=%s", reg_writes)) reg_writes = "";
+    if (!$value$plusargs("reg_writes_from=%d", reg_writes_from)) reg_writes_from = 1000;
+    if (!$value$plusargs("reg_write_gap=%d", reg_write_gap)) reg_write_gap = 32;
+    if (!$value$plusargs("aged_lead=%d", aged_lead)) aged_lead = 2;
+    reg_write_next = 0;
+    reg_write_last = 0;
+    reg_write_waiting = 0;
     replay_write = 0;
     if ($value$plusargs("replay_threshold=%d", replay_threshold)) replay_write = 1;
     else replay_threshold = 24;
@@ -721,6 +742,9 @@ module ysmt_tb_top;
     if (start_pending) tb_fail($sformatf("thread %0d retired nothing after its start", control_thread));
     if (kill_check_until != 0) tb_fail("kill check still pending at the end");
     if (park_check_until != 0) tb_fail("park check still pending at the end");
+    if (reg_write_next < reg_write_names.size())
+      tb_fail($sformatf("%0d of %0d register writes not made before the programs ended",
+                        reg_write_names.size() - reg_write_next, reg_write_names.size()));
   endfunction
 
   // Share registers: SHARE(T,R) at 0x200 + 32T + 4R, minimum in [8:0], cap in [24:16]
@@ -769,9 +793,11 @@ module ysmt_tb_top;
     if (rename_age >= 0) begin
       $display("[%0d] %s: age limit %0d", cycle, test_name, rename_age);
       apb_access(1'b1, AddrRenameAge, 32'(rename_age), rdata, error);
-      if (error) tb_fail("RENAME_AGE write answered with an error");
+      if (error != u_share.rename_age_refused(8'(rename_age)))
+        tb_fail($sformatf("RENAME_AGE write of %0d answered with error %0d", rename_age, error));
     end
     if (share_writes != "") write_shares(share_writes);
+    if (reg_writes != "") parse_reg_writes(reg_writes);
   endtask
 
   task automatic share_schedule();
@@ -789,6 +815,93 @@ module ysmt_tb_top;
         wake_when_lent = 0;
       end
     end
+  endtask
+
+  // Read the list NAME:VALUE,... of +reg_writes
+  // NAME is age (RENAME_AGE) or mode (MODE). An item waits for a thread passed over under its ROB
+  // minimum, or with +N it is written N cycles after the write before it.
+  function automatic void parse_reg_writes(string list);
+    int start;
+    string item;
+    string name;
+    string value_text;
+    string delay_text;
+    int colon;
+    int plus;
+    list = {list, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] != ",") continue;
+      item  = list.substr(start, i - 1);
+      start = i + 1;
+      if (item.len() == 0) continue;
+
+      // Split NAME:VALUE+DELAY
+      colon = -1;
+      plus  = item.len();
+      for (int c = 0; c < item.len(); c++) begin
+        if (item[c] == 8'h3a && colon < 0) colon = c;
+        if (item[c] == 8'h2b) plus = c;
+      end
+      name = (colon > 0) ? item.substr(0, colon - 1) : "";
+      value_text = (colon >= 0 && plus > colon + 1) ? item.substr(colon + 1, plus - 1) : "";
+      delay_text = (plus + 1 < item.len()) ? item.substr(plus + 1, item.len() - 1) : "";
+      if (!(name == "age" || name == "mode") || value_text.len() == 0 ||
+          (plus < item.len() && delay_text.len() == 0)) begin
+        tb_fail($sformatf("register write %s is not age:VALUE or mode:VALUE, with +CYCLES or without",
+                          item));
+        continue;
+      end
+      reg_write_names.push_back(name);
+      reg_write_values.push_back(value_text.atoi());
+      reg_write_delays.push_back((plus < item.len()) ? delay_text.atoi() : -1);
+    end
+  endfunction
+
+  // Make the next register write once its condition holds
+  // An aged write waits for a run of passes that reaches the age limit less +aged_lead, so that
+  // its access phase two cycles later falls while the thread is aged. Under a large or zero limit
+  // a run of a few passes is enough.
+  task automatic reg_write_schedule();
+    logic [31:0] rdata;
+    logic error;
+    int unsigned limit;
+    int unsigned wanted;
+    int unsigned run;
+    if (reg_write_next >= reg_write_names.size() || cycle < reg_writes_from) return;
+    if (reg_write_delays[reg_write_next] >= 0) begin
+      if (cycle < reg_write_last + reg_write_delays[reg_write_next]) return;
+      run = u_share.longest_run_now();
+    end else begin
+      if (cycle < reg_write_last + reg_write_gap) return;
+      if (reg_write_waiting == 0) reg_write_waiting = cycle;
+      limit = u_share.rename_age;
+      if (limit == 0 || limit > RegWriteRunCap) limit = RegWriteRunCap;
+      wanted = (limit > aged_lead) ? limit - aged_lead : 1;
+      run = u_share.longest_run_now();
+      if (run < wanted) begin
+        if (cycle > reg_write_waiting + RegWriteWaitLimit) begin
+          tb_fail($sformatf("no run of %0d passes for the write %s:%0d within %0d cycles", wanted,
+                            reg_write_names[reg_write_next], reg_write_values[reg_write_next],
+                            RegWriteWaitLimit));
+          reg_write_next = reg_write_names.size();
+        end
+        return;
+      end
+    end
+    if (reg_write_names[reg_write_next] == "age") begin
+      apb_access(1'b1, AddrRenameAge, 32'(reg_write_values[reg_write_next]), rdata, error);
+      $display("[%0d] %s: RENAME_AGE %0d written with a run of %0d passes in progress, %s", cycle,
+               test_name, reg_write_values[reg_write_next], run, error ? "refused" : "accepted");
+    end else begin
+      apb_access(1'b1, AddrMode, 32'(reg_write_values[reg_write_next]), rdata, error);
+      $display("[%0d] %s: MODE %0d written with a run of %0d passes in progress", cycle, test_name,
+               reg_write_values[reg_write_next], run);
+      if (error) tb_fail("MODE write answered with an error");
+    end
+    reg_write_next++;
+    reg_write_last = cycle;
+    reg_write_waiting = 0;
   endtask
 
   // Read a SHARE register in the first cycle after reset, the share model checks the value
@@ -1001,6 +1114,7 @@ module ysmt_tb_top;
       wake_parked_threads();
       control_threads();
       share_schedule();
+      reg_write_schedule();
       if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0 ||
                           share_errors != 0))
         end_test("errors");
