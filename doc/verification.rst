@@ -619,7 +619,8 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          value, and a write of ``VERSION`` is answered with an error. Every ``SHARE`` write is
                          answered with ``apb_pslverr_o`` exactly when the share rules refuse it,
                          and a refused write changes nothing. Unmapped share offsets answer with
-                         an error
+                         an error. A ``RENAME_AGE`` write is answered with an error exactly for
+                         the refused values of the constant ``RenameAgeRefused`` (the value 2)
    Caps                  No thread holds more of a resource than its cap in force: the share
                          register, a quarter of the pool in static mode, or its minimum while
                          ``miss_throttled`` is set. After a cap is lowered the thread may keep
@@ -640,13 +641,25 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          choice was renamed, or when no thread was renamed and such a thread
                          flushed, mispredicted or had taken its whole group in the cycle before.
                          Cycles in which other threads still hold part of its minimum after a
-                         wake are counted apart and not checked
+                         wake are counted apart and not checked. For four cycles after a write
+                         of ``SHARE`` or ``MODE`` every minimum is the smaller of the old and the
+                         new value, and a cycle lost to a thread with no more micro-ops in flight
+                         is not counted until static mode has held for four cycles. After a
+                         write that turns static mode on, the bound is three cycles higher until
+                         every thread has been renamed, has presented no group, has flushed or
+                         has left the running state, because ages kept from dynamic mode can put
+                         aged threads ahead of the rotating pointer
    Age guard             A thread that qualifies as for the minimums in two cycles in a row and
                          whose micro-ops in flight at the choice are fewer than its ROB
                          minimum in force is passed over in at most A + 3 cycles in a row (A + 1
-                         in the two-thread build), where A is the largest ``RENAME_AGE`` of
-                         the last four cycles. The run restarts when it is renamed, stops
-                         qualifying, or when a limit of 0 was in force in those cycles
+                         in the two-thread build), for every limit A that the register accepts.
+                         Until the third cycle after the access phase of a ``RENAME_AGE``
+                         write, A is the largest limit in force during the run, which gives
+                         max(old, new) + 3 around the write. From then on A is the larger of
+                         the new limit and the passes of the run at the first choice that uses
+                         it, because a thread whose age already reaches the new limit is aged at
+                         once. The run restarts when it is renamed, stops qualifying, or when a
+                         limit of 0 was in force in the last four cycles
    Miss throttle         A thread whose oldest micro-op is a load with a ``LoadMiss`` status and
                          no completion is miss-throttled six cycles later
    ====================  ===========================================================================
@@ -672,6 +685,13 @@ The block counts these cover points, and a test that names one in
   mode.
 * ``aged_chosen``, a thread renamed in dynamic mode after a run of passes
   under its ROB minimum that reached the age limit.
+* ``age_write_aged``, a run of passes that goes on across a ``RENAME_AGE``
+  write that changes the limit, in which the thread has reached the old or
+  the new limit at the first choice that uses the new one.
+* ``static_aged``, a thread whose run of passes reaches an age limit of 3 or
+  more at one of the two choices after the access phase of a ``MODE`` write
+  that turns static mode on. Under a smaller limit threads are aged in static
+  mode as well, so such a switch is counted apart.
 * ``miss_throttle``, cycles in which the missing thread of a fairness test is
   miss-throttled.
 * ``cap:T:R`` and ``above:T:R``, thread T at its cap of resource R, and above a
@@ -697,6 +717,16 @@ The block counts these cover points, and a test that names one in
    ``+share_cover=NAME,...``       Cover points that must be reached
    ``+share_starve_bound=N``       Bound of the minimum check (4)
    ``+rename_age=N``               Write ``RENAME_AGE`` with N at the start
+   ``+reg_writes=NAME:V,...``      Write ``RENAME_AGE`` (``age``) or ``MODE`` (``mode``)
+                                   with V in mid-traffic, in list order from cycle
+                                   ``+reg_writes_from`` (1000). An item waits at least
+                                   ``+reg_write_gap`` (32) cycles after the write before it
+                                   and then for a thread passed over under its ROB
+                                   minimum in a run that reaches the age limit less
+                                   ``+aged_lead`` (2), or 8 less it under a larger or zero
+                                   limit. ``NAME:V+N`` is written N cycles after the write
+                                   before it instead. The test fails when an item waits
+                                   5,000 cycles or is not written before the programs end
    ``+share_trace``                Print every counted cycle of the minimum check and
                                    every cycle in which the ROB head from the retire
                                    port lies more than two groups behind
@@ -774,6 +804,15 @@ The block counts these cover points, and a test that names one in
                                         ``aged_chosen`` cover point, the first under the age limit of 16
                                         and the second under 4. The first does not reach it yet and is a
                                         known failure
+   ``age_guard_limit_writes``           The same threads under a limit of 4, then twelve ``RENAME_AGE``
+                                        writes in mid-traffic, each made while thread 1 is passed over:
+                                        1, 3, 2, 255, 3, 1, 2, 0, 4 (200 cycles after the 0), 255, 1
+                                        and 16. It must reach ``aged_chosen`` and ``age_write_aged``
+                                        (design review case 26)
+   ``age_guard_static_switch``          The same threads under a limit of 4. ``MODE`` turns static mode on
+                                        while a run of passes nears the limit and back to dynamic mode 200
+                                        cycles later, twelve times, then three times more under a limit of
+                                        1. It must reach ``static_aged`` (design review case 23)
    ===================================  ==================================================================
 
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the
@@ -1547,7 +1586,9 @@ reached it, and the count in the named test.
    ``share_double_flush_last_reg``,
    ``share_checkpoint_exhaustion``,
    ``share_miss_throttle``,
-   ``share_above_lowered_cap``
+   ``share_above_lowered_cap``,
+   ``share_age_write_aged``,
+   ``share_static_aged``
    ========================================  ====================================================
 
 Coverage figures
@@ -1767,9 +1808,13 @@ often a throttled load and another thread's load met two cycles apart.
 
 The age guard's bound is checked at the top level only for a thread that
 qualifies for the minimum check, because eligibility is not seen at the ports.
-A thread under its ROB minimum but above another minimum is not checked, and no
-top-level test writes ``RENAME_AGE`` in mid-traffic or uses a limit of 1, 2 or
-255. The rename cluster test models the guard in its reference of the thread
+A thread under its ROB minimum but above another minimum is not checked.
+``age_guard_limit_writes`` and ``age_guard_static_switch`` write ``RENAME_AGE``
+and ``MODE`` in mid-traffic, but only one thread (thread 1) waits long enough
+under its ROB minimum to be aged in them. After a write that turns static mode
+on, the minimum check allows three more passes until every thread has been
+renamed or has been ineligible, so in those cycles a wrong static choice is
+caught only by the age guard's bound. The rename cluster test models the guard in its reference of the thread
 choice, with the reset ROB minimum of every thread and limits of 0, 1, 16 and
 255, and of 2 in static mode.
 
