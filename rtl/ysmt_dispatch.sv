@@ -711,6 +711,11 @@ module ysmt_dispatch
   `YSMT_ASSERT(AgedGoesFirst, (eligible & aged) != '0 |-> aged[choice])
   `YSMT_ASSERT(PassedAfterChoice, passable_q != '0 |-> sel_valid_q)
 
+  // The partition unit subtracts the R2 queue counts without looking at the R2 valid bit
+  `YSMT_ASSERT(IdleCountsZero,
+               !r1_valid_o |-> accept_count == '0 && take_int == '0 && take_fp == '0 &&
+               take_store == '0 && take_queue == '0)
+
 `ifndef SYNTHESIS
   // Cycles since the age limit last changed, saturating
   localparam int unsigned SteadyCycles = 8;

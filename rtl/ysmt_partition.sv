@@ -385,7 +385,8 @@ module ysmt_partition
       r2_thread_q <= r1_thread_i;
       r2_count_q <= r1_count_i;
       r2_store_q <= r1_store_i;
-      r2_queue_q <= r1_queue_i;
+      // Zero an idle R2 here, off the allowance path, because the free entries subtract it ungated
+      r2_queue_q <= r1_valid_i ? r1_queue_i : '0;
       sq_tail_q <= sq_tail_d;
       sq_head_q <= sq_head_d;
       rob_allow_o <= rob_allow_d;
@@ -397,6 +398,8 @@ module ysmt_partition
   end
 
   // Assertions
+  `YSMT_ASSERT(IdleR2QueueZero, !r2_valid_q |-> r2_queue_q == '0)
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_check
     `YSMT_ASSERT(StoresWithinQueue,
                  sq_idx_t'(sq_tail_q[thread] - sq_head_q[thread]) <= sq_idx_t'(SqEntries))

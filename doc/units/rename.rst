@@ -162,7 +162,9 @@ Integer, FP regs     Candidates in the free list's buffer after this cycle, capp
 ROB                  4 when a free row remains after placing the R2 and R1 groups and
                      the share allows a new row, otherwise the room left in the
                      thread's tail row
-Each issue queue     ``queue_free_i[q]`` minus the R2 and R1 writes to q, 0 to 4
+Each issue queue     ``queue_free_i[q]`` minus the R2 and R1 writes to q, 0 to 4. The R2
+                     counts are registered as zero when R1 admits nothing, so
+                     the subtraction needs no R2 valid bit
 Store credits        ``SqEntries`` minus stores dispatched and not released, minus the
                      thread's stores in R2 and R1, 0 to 4
 Serialization        The thread has an empty ROB and nothing in R1 or R2
