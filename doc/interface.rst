@@ -661,10 +661,8 @@ several control bits at once applies them in the order kill, start, park, wake.
 
 ``ID`` and ``VERSION`` identify the engine. ``VERSION`` gives major version 1
 and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16 and
-reads its value with zeros in bits 31:8. A write to it ignores bits 31:8. A write of the value 2 is
-answered with ``apb_pslverr_o`` and changes nothing, because with a limit of 2
-several aged threads can pass the thread at the rotating pointer four times in
-a row. The age guard describes its use.
+reads its value with zeros in bits 31:8. A write to it ignores bits 31:8 and
+is accepted for every value of bits 7:0. The age guard describes its use.
 
 Shares, modes and throttles
 ---------------------------
@@ -758,10 +756,11 @@ a row.
 The micro-ops in flight are ``rob_count`` plus the micro-ops in R1 and R2, taken
 in the cycle of the choice. A thread with more micro-ops in flight than it
 takes its rename slot only as an aged thread of the age guard below, and such a
-cycle is counted. With ``RENAME_AGE`` of three or more, at most three of these
-cycles come in a row, because every other thread can be aged only once in
-them. The age guard also limits the cycles that are not counted, so a thread
-below its minimums has a bound in dynamic mode as well.
+cycle is counted. For every non-zero ``RENAME_AGE``, at most three of these
+cycles come in a row, because every other thread is chosen as an aged thread
+at most once while the thread waits. The age guard also limits the cycles
+that are not counted, so a thread below its minimums has a bound in dynamic
+mode as well.
 
 Age guard
 ~~~~~~~~~
@@ -770,8 +769,8 @@ The choice by micro-ops in flight alone would let threads that keep few
 micro-ops in flight, for example by mispredicting often, hold a thread with
 more micro-ops in flight out of rename until that thread's own micro-ops have
 drained. The age guard bounds this wait for every thread under its ROB
-minimum. Its limit A is the value of ``RENAME_AGE``, and A of zero turns the
-guard off.
+minimum. Its limit A is the value of ``RENAME_AGE``. Every value from 1 to 255
+is a valid limit, and A of zero turns the guard off.
 
 The guard counts choices. A choice is made in every cycle in which at least
 one thread is eligible, and it names the thread for R1 in the next cycle. These
@@ -790,38 +789,84 @@ terms apply to one choice:
 * A thread is aged when A is not zero and its age is A or more.
 
 When at least one eligible thread is aged, the choice is made among the aged
-eligible threads only, and the first of them at or after the rotating pointer
-wins, in both modes. Micro-ops in flight are not compared among aged threads.
+eligible threads only, in both modes. The aged thread with the largest age
+wins, and among aged threads of equal age the first at or after the rotating
+pointer wins. Micro-ops in flight are not compared among aged threads.
 Otherwise the choice is made among all eligible threads by the rules above.
 The rotating pointer moves past the chosen thread in both cases.
 
-When A is not zero, a thread that stays eligible and under its ROB minimum is
-therefore passed over in at most A + 3 consecutive choices, and it is chosen at the next one. It is
-aged after at most A of them, and while it stays aged each winner lies between
-the pointer and the thread, so the pointer reaches it after at most three
-more (one more in the two-thread build). Every micro-op takes a ROB entry, so a thread whose next micro-op fits
-under its minimums is under its ROB minimum, and the bound covers it. Its group
-is taken in R1 of the cycle after the choice, unless a rename rule of its own
+Two threads have equal ages only when they were first passed over at the same
+choice, so the largest age belongs to the thread that has waited longest. Ages
+are held in nine bits, one more than the limit, and never reach their largest
+value while the bounds below hold, so they compare exactly.
+
+Bounds
+^^^^^^
+
+The bounds hold for every limit A from 1 to 255, in the full build and in the
+two-thread build. Take a thread X that stays eligible and under its ROB
+minimum from one choice on:
+
+.. table:: Bounds of the age guard
+
+   ==============================================  ==================================
+   Bound                                           Holds for
+   ==============================================  ==================================
+   X is passed over in at most A + 3 consecutive   Every A, both modes
+   choices (A + 1 in the two-thread build)
+   At most three other threads are chosen ahead    Every A, static mode, when static
+   of X (one in the two-thread build)              mode has been on since reset
+   At most three counted cycles come in a row      Every A, dynamic mode
+   (see "Minimum guarantee")
+   ==============================================  ==================================
+
+X is aged after at most A passes. From then on, a thread can be chosen ahead
+of X only when it is aged with an age at least as large as that of X, so it
+was first passed over no later than X. Its age restarts at zero when it is
+chosen, below the age of X, and it stays below for as long as X waits. Each of
+the other threads is therefore chosen ahead of an aged X at most once, and X
+is chosen after at most three more passes (one more in the two-thread build).
+
+Every counted cycle is won by an aged thread. Once a thread has been chosen
+while X waits, its age stays below that of X. It can be aged again only after
+A more passes, and X is then aged as well and older, so it cannot win. Each
+other thread is therefore chosen as an aged thread at most once while X waits,
+whatever uncounted cycles lie between, and at most three counted cycles fall
+in one wait of X.
+
+In static mode the rotating pointer alone passes at most three other threads
+before X. With A of four or more no thread is ever aged there, and with A of
+three an aged thread wins only where the pointer would choose it as well, so
+the guard never changes a choice. With A of 1 or 2 aged threads can go ahead of
+the thread at the pointer, but a thread chosen while X waits cannot be chosen
+again before X, so the static bound of at most three other threads still
+holds. The exception is a write of ``MODE`` that turns static mode on. Ages
+are kept across it, so a thread aged in dynamic mode can still go ahead of the
+thread at the pointer in the first choices after the write.
+
+Every micro-op takes a ROB entry, so a thread whose next micro-op fits under
+its minimums is under its ROB minimum, and the bounds cover it. Its group is
+taken in R1 of the cycle after the choice, unless a rename rule of its own
 stops it there (a flush, a block, a group that is no longer presented, or a
 wrong guess after a whole group). The age restarts from zero in that case too,
 because the thread was chosen.
 
 These events end an age because they make the thread ineligible for at least
 one choice: a flush of the thread, a recovery in progress, a park, a kill, a
-serializing micro-op in flight, a full redirect log, and the wait of up to three
-cycles after an allowance cut the thread's group short. A wake or a start
-begins with an age of zero. In static mode the rotating pointer already
-chooses an eligible thread after at most three passes, so with A of three or
-more the guard never changes a choice there. The exception is a write of
-``MODE`` that turns static mode on: ages are kept across it, so a thread aged
-in dynamic mode can still go ahead of the thread at the pointer in the first
-choices after the write.
+serializing micro-op in flight, a full redirect log, and the wait of up to
+three cycles after an allowance cut the thread's group short. A wake or a
+start begins with an age of zero.
+
+Changing the limit
+^^^^^^^^^^^^^^^^^^
 
 A write of ``RENAME_AGE`` applies to choices from the second cycle after the
 APB access phase, and the choice in the first cycle after it still uses the old
 value. Ages are counted whatever the value and are not reset by the write, so a
 thread whose age already reaches the new value is aged at the first choice that
-uses it.
+uses it. A thread that waits across writes of non-zero limits is passed over
+in at most A + 3 consecutive choices, where A is the largest limit in force
+during its wait.
 
 Writing shares
 ~~~~~~~~~~~~~~

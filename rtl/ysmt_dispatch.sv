@@ -62,6 +62,11 @@ module ysmt_dispatch
 
   typedef logic [InflightW-1:0] inflight_t;
 
+  // Ages carry one bit over the limit, so that they never saturate while the guard's bound holds
+  localparam int unsigned AgeW = RenameAgeW + 1;
+
+  typedef logic [AgeW-1:0] age_t;
+
   // Cycles a thread cut short by an allowance waits at most for room for the rest of its group
   localparam int unsigned WaitLimit = Width - 1;
   localparam int unsigned WaitW = $clog2(WaitLimit + 1);
@@ -555,7 +560,8 @@ module ysmt_dispatch
 
   // Age guard state, updated from the previous cycle's choice
   // The guard never reads this cycle's choice, so it adds only a priority select on flags to
-  // the choice path.
+  // the choice path. The order of two aged threads is registered one choice ahead, because
+  // both were passed over at the last choice and their ages grew by one together.
   thread_mask_t under;
   thread_mask_t passable_d;
   thread_mask_t passable_q;
@@ -563,8 +569,12 @@ module ysmt_dispatch
   thread_mask_t aged;
   thread_mask_t aged_d;
   thread_mask_t aged_q;
-  rename_age_t [NumThreads-1:0] age_d;
-  rename_age_t [NumThreads-1:0] age_q;
+  age_t [NumThreads-1:0] age_d;
+  age_t [NumThreads-1:0] age_q;
+  logic [NumThreads-1:0][NumThreads-1:0] older_d;
+  logic [NumThreads-1:0][NumThreads-1:0] older_q;
+  logic [NumThreads-1:0][NumThreads-1:0] same_age_d;
+  logic [NumThreads-1:0][NumThreads-1:0] same_age_q;
 
   // Compare micro-ops in flight with the ROB minimum, the R1 group late
   always_comb begin
@@ -586,12 +596,23 @@ module ysmt_dispatch
       passed[thread] = passable_q[thread] && sel_thread_q != ThreadW'(thread);
       age_d[thread]  = '0;
       if (passed[thread]) begin
-        age_d[thread] = (age_q[thread] == '1) ? age_q[thread] : age_q[thread] + RenameAgeW'(1);
+        age_d[thread] = (age_q[thread] == '1) ? age_q[thread] : age_q[thread] + AgeW'(1);
       end
 
       // Aged at the next choice if passed over at this one as well
-      aged_d[thread] = rename_age_i != '0 && age_d[thread] >= rename_age_i - RenameAgeW'(1);
-      aged[thread]   = aged_q[thread] && passed[thread];
+      aged_d[thread] = rename_age_i != '0 &&
+          age_d[thread] >= AgeW'(rename_age_i) - AgeW'(1);
+      aged[thread] = aged_q[thread] && passed[thread];
+    end
+  end
+
+  // Order every pair by age for the next choice
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int other = 0; other < NumThreads; other++) begin
+        older_d[thread][other] = age_d[thread] > age_d[other];
+        same_age_d[thread][other] = age_d[thread] == age_d[other];
+      end
     end
   end
 
@@ -631,6 +652,9 @@ module ysmt_dispatch
           prefer[thread][other] = fewer || (same && prefer[thread][other]);
         end else if (aged[thread] != aged[other]) begin
           prefer[thread][other] = aged[thread];
+        end else if (aged[thread]) begin
+          prefer[thread][other] = older_q[thread][other] ||
+              (same_age_q[thread][other] && prefer[thread][other]);
         end
       end
     end
@@ -666,6 +690,8 @@ module ysmt_dispatch
       passable_q <= '0;
       age_q <= '0;
       aged_q <= '0;
+      older_q <= '0;
+      same_age_q <= '0;
     end else begin
       sel_valid_q  <= eligible != '0;
       sel_thread_q <= choice;
@@ -685,6 +711,8 @@ module ysmt_dispatch
       passable_q <= passable_d;
       age_q <= age_d;
       aged_q <= aged_d;
+      older_q <= older_d;
+      same_age_q <= same_age_d;
     end
   end
 
@@ -710,6 +738,12 @@ module ysmt_dispatch
   // Age guard: aged threads go first, and no thread waits past the limit plus one pass per thread
   `YSMT_ASSERT(AgedGoesFirst, (eligible & aged) != '0 |-> aged[choice])
   `YSMT_ASSERT(PassedAfterChoice, passable_q != '0 |-> sel_valid_q)
+
+  // Among aged threads the one passed over longest goes first
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_aged_check
+    `YSMT_ASSERT(AgedOldestFirst,
+                 eligible[thread] && aged[thread] && aged[choice] |-> age_d[choice] >= age_d[thread])
+  end
 
   // The partition unit subtracts the R2 queue counts without looking at the R2 valid bit
   `YSMT_ASSERT(IdleCountsZero,

@@ -58,9 +58,6 @@ module ysmt_regs
   localparam logic [7:0] VersionMajor = 8'd1;
   localparam logic [7:0] VersionMinor = 8'd0;
   localparam rename_age_t RenameAgeReset = RenameAgeW'(16);
-
-  // A limit of 2 lets aged threads pass the thread at the rotating pointer four times
-  localparam rename_age_t RenameAgeRefused = RenameAgeW'(2);
   localparam int unsigned IssueCountW = $clog2(NumIssuePorts + 1);
   localparam int unsigned RetireCountW = $clog2(NumRetireSlots + 1);
 
@@ -178,10 +175,7 @@ module ysmt_regs
           read_data   = {16'd0, VersionMajor, VersionMinor};
           write_error = 1'b1;
         end
-        AddrRenameAge: begin
-          read_data   = 32'(rename_age_q);
-          write_error = apb_pwdata_i[RenameAgeW-1:0] == RenameAgeRefused;
-        end
+        AddrRenameAge: read_data = 32'(rename_age_q);
         default: address_error = 1'b1;
       endcase
     end

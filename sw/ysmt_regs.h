@@ -26,7 +26,6 @@
 #define YSMT_RENAME_AGE             0x018u
 #define YSMT_RENAME_AGE_MASK        0x000000FFu
 #define YSMT_RENAME_AGE_RESET       16u
-#define YSMT_RENAME_AGE_REFUSED     2u  /* a write of this limit is refused */
 
 /* Per-thread registers */
 #define YSMT_THREAD_BASE            0x100u

@@ -96,17 +96,22 @@ Signal             Meaning
 ``passable_q``     ``eligible & under`` of the previous cycle's choice
 ``passed``         ``passable_q`` of every thread but ``sel_thread_q``, so the thread was
                    passed over at the previous choice
-``age_q``          Consecutive passes up to the choice two cycles back, 8 bits, saturating
+``age_q``          Consecutive passes up to the choice two cycles back, 9 bits, saturating
 ``aged_q``         ``age_d`` (passes up to the previous choice) reaches ``rename_age_i - 1``
 ``aged``           ``aged_q & passed``, the thread has been passed over at the last
                    ``rename_age_i`` choices
+``older_q``        ``age_d`` of one thread above that of another, for every pair
+``same_age_q``     ``age_d`` of two threads equal
 =================  ==========================================================================
 
 ``aged`` enters the preference matrix. An aged thread is preferred to one that
-is not, and two aged threads are ordered by the pointer, in both modes. The rest
-of the matrix is unchanged. Because ``aged`` comes from flops and the registered
-choice, the change adds one AND-OR term behind the comparison of micro-ops in
-flight. ``under`` is the only new logic that waits for the R1 count, and it ends
+is not, and of two aged threads the older is preferred, equal ages by the
+pointer, in both modes. The rest of the matrix is unchanged. Two threads that
+are both aged were both passed over at the previous choice, so their ages grew
+by one together and ``older_q`` and ``same_age_q``, compared a cycle earlier,
+still order them. Because ``aged`` and the order come from flops and the
+registered choice, the change adds one AND-OR term behind the comparison of
+micro-ops in flight, and the 9-bit comparisons end in flops. ``under`` is the only new logic that waits for the R1 count, and it ends
 in the ``passable_q`` flop.
 
 ``ysmt_rename_dispatch`` gives the ROB minimum in force, the ``SHARE(T,0)``
@@ -117,11 +122,14 @@ its access phase. A limit of zero keeps ``aged_q`` low, and the choice is then t
 one without the guard.
 
 A thread under its ROB minimum passes through ``age_d`` values 1 to A before it is
-aged, and the pointer reaches it after at most ``NumThreads - 1`` more choices,
-because every aged winner lies between the pointer and the thread.
+aged. After that only an aged thread at least as old can be chosen ahead of it,
+and that thread restarts at zero, so it is chosen after at most
+``NumThreads - 1`` more choices. Ages never go past A + 3, so the ninth bit
+keeps them from saturating and aged threads compare by their true age.
 ``AgeWithinBound`` checks ``age_d <= rename_age_i + NumThreads - 1`` in every
 cycle, once the limit has been steady for eight cycles. ``AgedGoesFirst`` checks
-that the winner is aged whenever an eligible thread is.
+that the winner is aged whenever an eligible thread is, and ``AgedOldestFirst``
+that no eligible aged thread is older than an aged winner.
 
 The reset limit of 16 gives a bound of 19 passes. It is far above the three
 passes that the rotating pointer allows, so the guard stays out of the way of
@@ -142,9 +150,11 @@ Test                                Figure                            Target
 
 In the last ``make test`` run without the guard the longest wait in
 ``mt_double_flush_last_reg_s22`` was 344 cycles, and the other four figures were
-4.000, 0.37%, 101.0% and 99.4%. The reference of the thread choice in the rename cluster test models the guard,
-and its ``choice age`` cases run it with a ROB minimum of 32 and limits of 1,
-16, 255 and 0, and of 2 in static mode.
+4.000, 0.37%, 101.0% and 99.4%. The reference of the thread choice in the
+rename cluster test models the guard and checks the bound in every wait. Its
+``choice age`` cases run it with a ROB minimum of 32 and limits of 1, 2, 3, 16,
+255 and 0, and of 1, 2 and 3 in static mode. ``choice age write`` changes the
+limit in mid-traffic, through 1, 2, 3, 255, 4, 2, 0, 1, 3 and 16.
 
 Admission
 ---------

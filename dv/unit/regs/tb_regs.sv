@@ -275,21 +275,17 @@ module tb_regs;
     write_expect(AddrMode, 32'hFFFF_FFFE, 1'b0);
     read_expect(AddrMode, 32'd0, 1'b0);
 
-    // Check the limits of the rename age
-    write_expect(AddrRenameAge, 32'h0000_0000, 1'b0);
-    read_expect(AddrRenameAge, 32'd0, 1'b0);
-    check(rename_age == '0, "rename age output of zero");
-    write_expect(AddrRenameAge, 32'h1234_56FF, 1'b0);
-    read_expect(AddrRenameAge, 32'd255, 1'b0);
-    check(rename_age == rename_age_t'(255), "rename age output of 255");
+    // Accept every rename age limit, the upper bits ignored
+    for (int limit = 0; limit < 256; limit++) begin
+      write_expect(AddrRenameAge, {24'hA5A5A5, 8'(limit)}, 1'b0);
+      read_expect(AddrRenameAge, 32'(limit), 1'b0);
+      check(rename_age == rename_age_t'(limit), $sformatf("rename age output of %0d", limit));
+    end
     write_expect(AddrRenameAge, 32'h0000_0101, 1'b0);
     read_expect(AddrRenameAge, 32'd1, 1'b0);
-
-    // Refuse a limit of 2 and keep the old one
-    write_expect(AddrRenameAge, 32'h0000_0002, 1'b1);
-    write_expect(AddrRenameAge, 32'hFFFF_FF02, 1'b1);
-    read_expect(AddrRenameAge, 32'd1, 1'b0);
-    check(rename_age == rename_age_t'(1), "rename age output kept after a refused write");
+    write_expect(AddrRenameAge, 32'h0000_0002, 1'b0);
+    read_expect(AddrRenameAge, 32'd2, 1'b0);
+    check(rename_age == rename_age_t'(2), "rename age output of 2 after a limit of 1");
     end_test("read_back");
   endtask
 

@@ -367,6 +367,10 @@ module tb_rename;
   int age_limit_before;
   int aged_choices;
   int aged_differs;
+  int aged_ties;
+  int wait_limit[NumThreads];
+  int longest_wait;
+  int longest_wait_bound;
 
   // First eligible thread at or after the pointer, the fewest in flight first in dynamic mode
   function automatic int choose(thread_mask_t eligible, int in_flight[NumThreads], int pointer,
@@ -389,6 +393,7 @@ module tb_rename;
     accepted_before = '{default: 0};
     serial_before   = '{default: 1'b0};
     age             = '{default: 0};
+    wait_limit      = '{default: 0};
     age_limit_before = int'(rename_age);
   endfunction
 
@@ -407,6 +412,9 @@ module tb_rename;
     static_differs = 0;
     aged_choices = 0;
     aged_differs = 0;
+    aged_ties = 0;
+    longest_wait = 0;
+    longest_wait_bound = 0;
   endfunction
 
   // Check last cycle's choice and predict this cycle's
@@ -469,16 +477,18 @@ module tb_rename;
     expected = choose(eligible, in_flight, choice_pointer, mode_static);
     by_count = expected;
 
-    // An aged eligible thread goes first, the first at or after the pointer
+    // An aged eligible thread goes first, the largest age first, equal ages from the pointer
     // The limit read in the cycle before is the one in force for this choice.
     for (int thread = 0; thread < NumThreads; thread++) begin
       under[thread] = in_flight[thread] < rob_minimum(thread);
       aged[thread]  = age_limit_before != 0 && age[thread] >= age_limit_before;
     end
-    for (int offset = NumThreads - 1; offset >= 0; offset--) begin
+    for (int offset = 0; offset < NumThreads; offset++) begin
       int thread;
       thread = (choice_pointer + offset) % NumThreads;
-      if (eligible[thread] && aged[thread]) expected = thread;
+      if (!eligible[thread] || !aged[thread]) continue;
+      if (expected < 0 || !aged[expected] || age[thread] > age[expected]) expected = thread;
+      else if (age[thread] == age[expected] && thread != expected) aged_ties++;
     end
     if (expected >= 0 && aged[expected]) begin
       aged_choices++;
@@ -487,9 +497,27 @@ module tb_rename;
 
     // Ages count the passes of eligible threads under their ROB minimum
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (expected >= 0 && thread != expected && eligible[thread] && under[thread])
-        age[thread] = (age[thread] < 255) ? age[thread] + 1 : 255;
-      else age[thread] = 0;
+      if (expected >= 0 && thread != expected && eligible[thread] && under[thread]) begin
+        age[thread]++;
+
+        // A pass with the guard off leaves the rest of the wait without a bound
+        if (age_limit_before == 0) wait_limit[thread] = -1;
+        else if (wait_limit[thread] >= 0 && age_limit_before > wait_limit[thread])
+          wait_limit[thread] = age_limit_before;
+      end else begin
+        age[thread] = 0;
+        wait_limit[thread] = 0;
+      end
+
+      // Passed over at most max(old, new) + NumThreads - 1 times while the guard is on
+      if (wait_limit[thread] > 0 && age[thread] > wait_limit[thread] + NumThreads - 1) begin
+        report($sformatf("passes of thread %0d under a limit of %0d", thread, wait_limit[thread]),
+               wait_limit[thread] + NumThreads - 1, age[thread]);
+      end
+      if (wait_limit[thread] > 0 && age[thread] > longest_wait) begin
+        longest_wait = age[thread];
+        longest_wait_bound = wait_limit[thread] + NumThreads - 1;
+      end
     end
     age_limit_before = int'(rename_age);
 
@@ -1250,7 +1278,7 @@ module tb_rename;
   task automatic check_only_tests();
     string names[] = '{"bandwidth", "flush_in_R1_and_R2", "threads", "shares", "alu_port_order",
                        "reorder_buffer_rows", "reorder_buffer_tail", "load_status", "choice_ties",
-                       "choice_in_flight", "choice_static", "choice_age"};
+                       "choice_in_flight", "choice_static", "choice_age", "choice_age_write"};
     string name;
     bit known;
     if (only_tests == "") return;
@@ -1307,9 +1335,12 @@ module tb_rename;
   endtask
 
   task automatic end_choice_test(string name);
-    $display("  choice: %0d cycles, %0d ties, R1 decided %0d, R2 decided %0d, static order %0d, aged %0d (%0d against the counts)",
+    $display("  choice: %0d cycles, %0d ties, R1 decided %0d, R2 decided %0d, static order %0d, aged %0d (%0d against the counts, %0d equal ages)",
              choice_cycles, choice_ties, r1_decides, r2_decides, static_differs, aged_choices,
-             aged_differs);
+             aged_differs, aged_ties);
+    if (longest_wait != 0) begin
+      $display("  age guard: longest run of passes %0d, bound %0d", longest_wait, longest_wait_bound);
+    end
     plain_uops = 1'b0;
     short_groups = 1'b0;
     exact_eligibility = 1'b0;
@@ -1372,6 +1403,29 @@ module tb_rename;
     end
     if (aged_differs < needed) report("choices that the age guard decided against the counts", needed, aged_differs);
     end_choice_test(name);
+    rob_minimum_all = 0;
+    rename_age = rename_age_t'(16);
+  endtask
+
+  // Age limit written in mid-traffic, each limit held for a few rounds of held commits
+  task automatic test_choice_age_write(int seed);
+    int limits[] = '{1, 2, 3, 255, 4, 2, 0, 1, 3, 16};
+    begin_choice_test("choice age write", seed);
+    rob_minimum_all = int'(share_reset(ResRob).minimum);
+    mode_static = 1'b0;
+    idle_rate = 10;
+    foreach (limits[index]) begin
+      $display("  age limit %0d from cycle %0d", limits[index], cycle);
+      repeat (3) begin
+        hold_commit = 1'b1;
+        repeat (15) step();
+        rename_age = rename_age_t'(limits[index]);
+        hold_commit = 1'b0;
+        repeat (25) step();
+      end
+    end
+    if (aged_differs == 0) report("choices that the age guard decided against the counts", 1, 0);
+    end_choice_test("choice age write");
     rob_minimum_all = 0;
     rename_age = rename_age_t'(16);
   endtask
@@ -1506,11 +1560,16 @@ module tb_rename;
     if (selected("choice static")) test_choice_static(seeds[2]);
     if (selected("choice age")) begin
       test_choice_age(seeds[3], 1, 1'b0, 1);
+      test_choice_age(seeds[4], 2, 1'b0, 1);
+      test_choice_age(seeds[0], 3, 1'b0, 1);
       test_choice_age(seeds[4], 16, 1'b0, 0);
       test_choice_age(seeds[0], 255, 1'b0, 0);
       test_choice_age(seeds[1], 0, 1'b0, 0);
+      test_choice_age(seeds[3], 1, 1'b1, 0);
       test_choice_age(seeds[2], 2, 1'b1, 0);
+      test_choice_age(seeds[1], 3, 1'b1, 0);
     end
+    if (selected("choice age write")) test_choice_age_write(seeds[2]);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
