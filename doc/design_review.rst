@@ -248,10 +248,11 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
      - Low
      - The interface chapter excepts the first choices after a write of
        ``MODE`` that turns static mode on, because ages are kept across it.
-     - ``age_guard_static_switch``, which turns static mode on while thread 1
-       nears the age limit and back to dynamic mode 200 cycles later, under
+     - ``age_guard_static_switch`` and ``age_guard_static_switch_shares``,
+       which turn static mode on while a thread nears the age limit and back to dynamic mode 200 cycles later, under
        limits of 4 and 1, and must reach the cover point ``static_aged`` under
-       the limit of 4. The
+       the limit of 4. Both are known failures (see the verification
+       chapter). The
        share block checks the age guard's bound across every switch, and the
        static bound of the minimum check three cycles higher until every
        thread aged before the switch can have been chosen
@@ -284,10 +285,12 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
      - Not needed
      - Unit test ``rename`` with the limits 1 and 255, and
        ``age_guard_limit_writes``, which writes the limits 1, 3, 2, 255, 0, 4
-       and 16 while thread 1 is passed over and must reach the cover point
+       and 16 while a thread is passed over and must reach the cover point
        ``age_write_aged``. The share block checks max(old, new) + 3 around
        each write, and from the first choice under the new limit the larger
-       of the new limit and the passes already made, plus three
+       of the new limit and the passes already made, plus three. The test
+       stops at the write of 3 over 255 on the engine's assertion
+       ``AgeWithinBound`` and is a known failure
    * - 27
      - The wait of up to three cycles after a cut group. The cut thread was
        chosen, so its age is already zero, and its wait delays no other

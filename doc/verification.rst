@@ -620,7 +620,7 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          answered with ``apb_pslverr_o`` exactly when the share rules refuse it,
                          and a refused write changes nothing. Unmapped share offsets answer with
                          an error. A ``RENAME_AGE`` write is answered with an error exactly for
-                         the refused values of the constant ``RenameAgeRefused`` (the value 2)
+                         the refused values of the constant ``RenameAgeRefused`` (none)
    Caps                  No thread holds more of a resource than its cap in force: the share
                          register, a quarter of the pool in static mode, or its minimum while
                          ``miss_throttled`` is set. After a cap is lowered the thread may keep
@@ -805,14 +805,18 @@ The block counts these cover points, and a test that names one in
                                         and the second under 4. The first does not reach it yet and is a
                                         known failure
    ``age_guard_limit_writes``           The same threads under a limit of 4, then twelve ``RENAME_AGE``
-                                        writes in mid-traffic, each made while thread 1 is passed over:
+                                        writes in mid-traffic, each made while a thread is passed over:
                                         1, 3, 2, 255, 3, 1, 2, 0, 4 (200 cycles after the 0), 255, 1
                                         and 16. It must reach ``aged_chosen`` and ``age_write_aged``
-                                        (design review case 26)
+                                        (design review case 26). The engine stops it at the fifth
+                                        write, so it is a known failure
    ``age_guard_static_switch``          The same threads under a limit of 4. ``MODE`` turns static mode on
                                         while a run of passes nears the limit and back to dynamic mode 200
                                         cycles later, twelve times, then three times more under a limit of
                                         1. It must reach ``static_aged`` (design review case 23)
+   ``age_guard_static_switch_shares``   The same with ROB and integer minimums of 128 and 83 for thread 1,
+                                        so that thread 1 stays under its minimums while it waits and its
+                                        runs of passes are counted
    ===================================  ==================================================================
 
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the

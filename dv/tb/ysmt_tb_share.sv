@@ -46,7 +46,7 @@ module ysmt_tb_share
   localparam int unsigned RenameAgeReset = 16;
   localparam int unsigned AgeLimitLag = 4;
   localparam int unsigned AgeWriteLag = 2;
-  localparam logic [255:0] RenameAgeRefused = 256'h4;
+  localparam logic [255:0] RenameAgeRefused = '0;
   localparam int unsigned AgePointerPasses = NumThreads - 1;
   localparam logic [11:0] AddrThreadBase = 12'h100;
   localparam logic [11:0] AddrShareBase = 12'h200;
