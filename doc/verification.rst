@@ -1813,9 +1813,13 @@ often a throttled load and another thread's load met two cycles apart.
 The age guard's bound is checked at the top level only for a thread that
 qualifies for the minimum check, because eligibility is not seen at the ports.
 A thread under its ROB minimum but above another minimum is not checked.
-``age_guard_limit_writes`` and ``age_guard_static_switch`` write ``RENAME_AGE``
-and ``MODE`` in mid-traffic, but only one thread (thread 1) waits long enough
-under its ROB minimum to be aged in them. After a write that turns static mode
+``age_guard_limit_writes`` and the static switch tests write ``RENAME_AGE``
+and ``MODE`` in mid-traffic. They time each write from the share block's runs
+of passes, which are a lower bound of the engine's ages, so a switch that
+falls while a thread is aged is reached by chance and counted, not forced.
+The limit write test stops at its fifth write on the engine's assertion
+``AgeWithinBound``, so the later limits (1, 2, 0, 4, 255 and 16 again) are not
+reached in mid-traffic. After a write that turns static mode
 on, the minimum check allows three more passes until every thread has been
 renamed or has been ineligible, so in those cycles a wrong static choice is
 caught only by the age guard's bound. The rename cluster test models the guard in its reference of the thread
