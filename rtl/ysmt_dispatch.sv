@@ -752,6 +752,7 @@ module ysmt_dispatch
 
 `ifndef SYNTHESIS
   // Cycles since the age limit last changed, saturating
+  // The counter restarts a cycle after the change, so the check also needs an unchanged limit.
   localparam int unsigned SteadyCycles = 8;
 
   logic [3:0] limit_steady_q;
@@ -773,7 +774,8 @@ module ysmt_dispatch
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_age_check
     `YSMT_ASSERT(AgeWithinBound,
-                 rename_age_i != '0 && 32'(limit_steady_q) >= SteadyCycles |->
+                 rename_age_i != '0 && rename_age_i == limit_last_q &&
+                 32'(limit_steady_q) >= SteadyCycles |->
                  32'(age_d[thread]) <= 32'(rename_age_i) + NumThreads - 1)
   end
 `endif
