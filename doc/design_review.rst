@@ -11,11 +11,49 @@ listed in the verification chapter and run by ``make test``.
 
 The age guard of the rename choice and the ``VERSION`` and ``RENAME_AGE``
 registers were added later and reviewed the same way, from the requirements and
-the interface chapter alone, without the RTL (cases 20 to 27). The guard's rule
-was also searched exhaustively in a small model of the choice, with four
-threads whose eligibility, ROB minimum and micro-ops in flight change freely in
-every cycle. Cases 20 to 23 were faults of the interface chapter, and the
-chapter and the register now carry their fixes. Cases 24 to 27 held.
+the interface chapter alone, without the RTL (cases 20 to 27). Cases 20 to 23
+were faults of the interface chapter, and the chapter and the guard now carry
+their fixes. Cases 24 to 27 held.
+
+The choice rule of the guard is checked for every limit from 1 to 255 by
+``dv/unit/rename/age_guard.sh``, which the unit test ``rename`` runs. It models
+the choice with four threads, and with two, whose eligibility, ROB minimum,
+micro-ops in flight and mode change freely at every choice. A SymbiYosys proof
+by induction (``age_guard_rule.sby``) holds the bounds for every limit at once,
+and an exhaustive search from reset (``age_guard_search.c``) gives the largest
+run for each limit. The assertion ``AgedOldestFirst`` of the dispatch unit
+checks the RTL against the rule in every simulation.
+
+.. table:: Age guard rule for each limit A
+
+   =======  ===========  ===========  ===========  ===========  ====================
+   Threads  Limits       Mode         Passes in a  Counted      Method
+                                      row          cycles in a
+                                                   row
+   =======  ===========  ===========  ===========  ===========  ====================
+   4        1 to 255     Either       At most      At most 3    Proof by induction
+                                      A + 2
+   4        1 to 24      Either       A + 2        3            Search
+   4        1 and 2      Static       3            3            Search, the guard
+                                                                changes choices
+   4        3            Static       3            3            Search, the guard
+                                                                changes no choice
+   4        4 to 255     Static       3            None         Search, no thread
+                                                                is aged
+   2        1 to 255     Either       A            1            Search
+   2        1 to 255     Static       1            At most 1    Search, the guard
+                                                                changes no choice
+   =======  ===========  ===========  ===========  ===========  ====================
+
+The bounds of the interface chapter are A + 3 passes, three counted cycles and
+three other threads in static mode (A + 1, one and one in the two-thread
+build), so every limit meets them. The search of four threads in either mode
+grows with the cube of the limit, so the script stops at 24. A longer run of
+the same search gave A + 2 and 3 for every limit up to 43. In static mode the
+search starts from reset and keeps static mode on, which leaves out the first
+choices after a write of ``MODE`` (case 23). A copy of the search with the
+earlier rule, in which the first aged thread at or after the pointer wins,
+breaks the static bound and the counted bound at a limit of 2.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -209,15 +247,17 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
        thread 1 then wins with none in flight (not counted), and aged threads
        2 and 3 win again (counted), because the uncounted cycle let thread 3
        age a second time. Thread 0 is chosen only after four counted cycles,
-       against the four-cycle guarantee if an uncounted cycle is skipped. The
-       search finds at most four counted cycles for limits of 3, 4 and 6, and
-       at most three when an uncounted cycle restarts the count.
+       against the four-cycle guarantee if an uncounted cycle is skipped.
      - Medium
      - The interface chapter states that a cycle won by a thread with no more
        micro-ops in flight restarts the count, which is how the share block
-       counts.
+       counts. The guard now chooses the aged thread with the largest age, so
+       thread 3, chosen while thread 0 waits, stays younger than thread 0 and
+       cannot win again. At most three counted cycles fall in one wait for
+       every limit, with or without the restart (search and proof above).
      - The share block's minimum check in every top-level test, under the
-       restarting count. The four-cycle sequence itself is not forced by a test
+       restarting count, and the search and proof of the rule. The sequence
+       itself is not forced by a test
    * - 21
      - ``RENAME_AGE`` of 2, static mode. Ages are 0, 1, 1 and 2 for threads 0
        to 3 and the pointer is at thread 1. Aged thread 3 wins, then threads 1
@@ -226,10 +266,15 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
        so the static guarantee of at most three other threads fails. Dynamic
        mode fails the same way. A limit of 1 keeps the bound of three.
      - Medium
-     - ``RENAME_AGE`` refuses a write of 2 with ``apb_pslverr_o`` and keeps its
-       value, as the interface chapter states.
-     - Unit test ``regs`` (the refused write of 2), and the share block, which
-       expects the refusal in every top-level test
+     - Among aged threads the one with the largest age wins, and equal ages go
+       to the pointer. Threads 1 and 2 are then younger than thread 0, which
+       is chosen after three passes. A thread chosen while another waits
+       cannot be chosen again before it, so the static bound holds for every
+       limit, and ``RENAME_AGE`` accepts every value. The order of the aged
+       threads is registered one cycle ahead, off the choice path.
+     - Unit test ``rename`` (limits 1, 2 and 3 in both modes, against a
+       reference of the rule), unit test ``regs`` (every value accepted), the
+       search and proof above, and ``AgedOldestFirst`` in every simulation
    * - 22
      - ``RENAME_AGE`` of 0. The interface chapter gives the bound of A + 3
        passes for every A, but a limit of 0 turns the guard off, so a thread
@@ -238,7 +283,8 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
      - Low
      - The interface chapter states the bound for a limit other than 0.
      - The share block checks the bound only while the limit in force is
-       not 0
+       not 0. The unit test ``rename`` checks it in every wait with a limit
+       other than 0 at every choice
    * - 23
      - ``MODE`` written from dynamic to static. Ages are not reset by the
        write, so a thread aged at the last dynamic choice is chosen at the
@@ -272,8 +318,8 @@ chapter and the register now carry their fixes. Cases 24 to 27 held.
      - A write of ``RENAME_AGE`` in mid-traffic, and limits of 1 and 255. Ages
        are kept across the write, so a thread is passed over at most
        max(old, new) + 3 times around it. A limit of 1 ages a thread after one
-       pass. With 255 the bound is 258 passes, and an age held in 8 bits that
-       saturates at 255 still reaches the limit.
+       pass. With 255 the bound is 258 passes. Ages are held in 9 bits, so they
+       never saturate and two aged threads always compare by their true age.
      - None
      - Not needed
      - Unit test ``rename`` with the limits 1 and 255 (write in mid-traffic

@@ -42,6 +42,14 @@ build() {
     >"$out/$name.build.log" 2>&1
 }
 
+# Search and prove the age guard's rule beside the builds, unless only some parts were asked for
+rule_pid=
+if [ -z "${YSMT_UNIT_PARTS:-}" ]; then
+  echo "rename: checking the age guard rule"
+  bash dv/unit/rename/age_guard.sh >"$out/age_guard.log" 2>&1 &
+  rule_pid=$!
+fi
+
 # Build both configurations side by side
 declare -A builds
 for name in "${configs[@]}"; do
@@ -66,5 +74,18 @@ for name in "${configs[@]}"; do
     status=1
   fi
 done
+
+# Collect the check of the age guard's rule
+if [ -n "$rule_pid" ]; then
+  if wait "$rule_pid"; then
+    tail -n 1 "$out/age_guard.log"
+  else
+    echo "rename: age guard rule FAILED, see $out/age_guard.log"
+    tail -n 12 "$out/age_guard.log"
+    status=1
+  fi
+else
+  echo "rename: age guard rule not run, YSMT_UNIT_PARTS selects $YSMT_UNIT_PARTS"
+fi
 
 exit $status
