@@ -431,6 +431,7 @@ module tb_rename;
     int by_count;
     bit aged[NumThreads];
     bit under[NumThreads];
+    int oldest;
 
     // The thread chosen last cycle is the one in R1 now
     if (choice_pending) begin
@@ -483,13 +484,15 @@ module tb_rename;
       under[thread] = in_flight[thread] < rob_minimum(thread);
       aged[thread]  = age_limit_before != 0 && age[thread] >= age_limit_before;
     end
+    oldest = -1;
     for (int offset = 0; offset < NumThreads; offset++) begin
       int thread;
       thread = (choice_pointer + offset) % NumThreads;
       if (!eligible[thread] || !aged[thread]) continue;
-      if (expected < 0 || !aged[expected] || age[thread] > age[expected]) expected = thread;
-      else if (age[thread] == age[expected] && thread != expected) aged_ties++;
+      if (oldest < 0 || age[thread] > age[oldest]) oldest = thread;
+      else if (age[thread] == age[oldest]) aged_ties++;
     end
+    if (oldest >= 0) expected = oldest;
     if (expected >= 0 && aged[expected]) begin
       aged_choices++;
       if (expected != by_count) aged_differs++;
