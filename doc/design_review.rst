@@ -272,9 +272,12 @@ breaks the static bound and the counted bound at a limit of 2.
        cannot be chosen again before it, so the static bound holds for every
        limit, and ``RENAME_AGE`` accepts every value. The order of the aged
        threads is registered one cycle ahead, off the choice path.
-     - Unit test ``rename`` (limits 1, 2 and 3 in both modes, against a
-       reference of the rule), unit test ``regs`` (every value accepted), the
-       search and proof above, and ``AgedOldestFirst`` in every simulation
+     - The search and proof above, ``AgedOldestFirst`` in every simulation,
+       and unit test ``regs`` (every value accepted). Unit test ``rename``
+       runs the limits 1, 2 and 3 in both modes against a reference of the
+       rule. In the full build its static cases with limits 1 and 2 report
+       eligibility that differs from the reference, which has not been
+       examined
    * - 22
      - ``RENAME_AGE`` of 0. The interface chapter gives the bound of A + 3
        passes for every A, but a limit of 0 turns the guard off, so a thread
