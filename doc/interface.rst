@@ -909,6 +909,14 @@ Walk-back           Threads waiting for the walker are served in round-robin ord
 A thread's eligibility depends only on its own allowances, so no limit and no
 priority of a thread depends on another thread's occupancy.
 
+A write of ``MODE`` changes the minimums and caps in force but frees nothing.
+A thread that holds more than a quarter of a pool when static mode is turned on
+takes no more of it and keeps what it holds until its micro-ops free it, and
+until then another thread can be refused part of its static minimum of that
+pool. The minimum guarantee holds again once every thread is within its
+quarter. Turn static mode on while the threads are parked or drained when the
+minimums must hold from the first cycle.
+
 ALU micro-ops are bound to ports by the thread's own rotation over ALU0, ALU1
 and ALU/BR, which advances by every ALU micro-op the thread dispatches. In
 dynamic mode they go to the ALU ports with the fewest waiting micro-ops of all

@@ -1393,8 +1393,10 @@ queues (written by the R2 group unless its thread is flushed, freed by any
 amount the thread holds) and in the two register pools (taken in R1, freed by
 any amount). The free entries and the free registers follow from these
 counts, so the free lists hand out every free register. A group is taken only
-by a running thread and within its allowances, and without a group every count
-is zero. The mode and the share registers keep their reset-time values and
+by a running thread and within its allowances. The counts of a cycle without a
+group are free, because the partition unit keeps zero counts in an empty R2
+stage itself (dispatch asserts ``IdleCountsZero`` for its own side in every
+simulation). The mode and the share registers keep their reset-time values and
 obey the write rules of Writing shares, the thread states and the miss
 throttle change freely. The reorder buffer and the store queue credits are not
 part of these proofs.

@@ -212,13 +212,6 @@ module partition_env
   assume_group_allowed :
   assume property (@(posedge clk_i) !r1_valid_i || group_allowed);
 
-  // Dispatch contract: without a group every count is zero, because the partition
-  // subtracts the R2 queue counts from the free entries without looking at r2_valid_q
-  assume_idle_counts :
-  assume property (@(posedge clk_i)
-      r1_valid_i || (r1_count_i == '0 && r1_int_i == '0 && r1_fp_i == '0 && r1_store_i == '0
-      && r1_queue_i == '0));
-
   // Design under test
   ysmt_partition u_partition (
       .clk_i           (clk_i),
