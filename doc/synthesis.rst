@@ -17,8 +17,8 @@ or has negative slack.
 Engine run
 ----------
 
-``make synth-engine`` runs ``syn/synth_engine.sh``, which synthesizes
-``ysmt_engine`` with the hierarchy kept (``read_slang --keep-hierarchy``). Every
+``make synth-engine`` runs ``syn/synth.sh`` without a unit name, which
+synthesizes ``ysmt_engine`` with the hierarchy kept (``read_slang --keep-hierarchy``). Every
 unit instance stays a module of its own in the netlist, so the statistics and
 the path report name the units by instance. Because the units are mapped one at
 a time, no logic is merged across a unit boundary, which matches a layout that
@@ -49,7 +49,12 @@ cells.
 The run has a limit of three hours (``SYNTH_ENGINE_LIMIT`` in seconds). When it
 is exceeded, or when Yosys or OpenSTA fail, the target writes "not run" and the
 reason to ``build/syn/engine/report.txt`` and exits non-zero. The report gives
-the totals, the worst paths and the cells of every unit.
+the totals of cells, area, flops and macros, the worst path from and to
+registers, inputs and outputs, the total negative slack and the number of
+failing endpoints among the 5,000 worst register endpoints. The worst paths are
+written in full to ``worst_path.txt`` and ``reg2reg_path.txt``. The lists of
+ten paths below were printed by the report of runs B to D. OpenSTA gives
+longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
 
 .. table:: Results of ``make synth-engine``
 
@@ -198,8 +203,8 @@ with 283 ps, runs from the partition unit's R2 state to the same pointer.
                                                                                            replay
    ====  ===========  ===============================  ==================================  ==================================
 
-The report lists the cells, area and flops of every unit instance. The table
-below comes from run D.
+The design hierarchy section of ``stat.txt`` lists the cells and area of every
+unit instance with the units below it. The table below comes from run D.
 
 .. table:: Cells per unit, run D of ``make synth-engine``
 
@@ -295,7 +300,7 @@ the output folder, so a reduced engine can be synthesized by the same script,
 for example::
 
     SYNTH_DEFINES="YSMT_INT_SPARE=8 YSMT_FP_SPARE=8" SYNTH_OUT=build/syn/engine_small \
-      bash syn/synth_engine.sh
+      make synth-engine
 
 The defines are written to ``synth.ys`` and to the report. Fewer spare
 registers shrink only the free lists and busy tables, which hold under a third
@@ -305,12 +310,12 @@ Cluster runs
 ------------
 
 You can run the engine flow on one cluster by naming it in ``SYNTH_TOP``, for
-example ``SYNTH_TOP=ysmt_schedule bash syn/synth_engine.sh``. The report is
+example ``SYNTH_TOP=ysmt_schedule make synth-engine``. The report is
 written to ``build/syn/engine_<top>/report.txt`` and has the same sections as
 the engine report. The cluster inputs get the 625 ps budget of the engine
 inputs, so a path from a cluster input is only as real as that budget.
 
-.. table:: Cluster runs, ``SYNTH_TOP=<cluster> bash syn/synth_engine.sh``
+.. table:: Cluster runs, ``SYNTH_TOP=<cluster> make synth-engine``
 
    ========================  ======  ============  ============================================  =========  =======
    Cluster                   Run     Reg to reg    Worst register path                           All paths  Cells
@@ -379,8 +384,8 @@ The issue queue is synthesized as IQ0 (24 entries, ALU0 and ALU/BR) inside the
 harness ``ysmt_syn_iq0_loop``, which feeds the ALU0 and ALU/BR wakeup buses back
 from the queue's own grants. The wakeup and select loop of the schedule chapter
 then ends on the queue's ready flops. The free list is the integer one. You can
-run one unit with ``bash syn/synth_unit.sh ysmt_dispatch``, and the table below
-is written to ``build/syn/summary.rst``.
+run one unit with ``make synth-ysmt_dispatch``, which writes its report to
+``build/syn/ysmt_dispatch/report.txt``.
 
 .. table:: Results of ``make synth``, unit runs
 
@@ -417,10 +422,11 @@ the granted poison and the bus to a poison flop.
 Size of the free list and IQ0
 -----------------------------
 
-The figures in this section come from ``make synth-breakdown``, which stops
-Yosys before technology mapping and counts the generic gates of each source
-line, and from the cell types in ``build/syn/<unit>/stat.txt``. Generic gates
-are not cells, but their shares show where a unit's logic lies.
+The figures in this section come from the cell types in
+``build/syn/<unit>/stat.txt`` and from a count of the generic gates of each
+source line, made with Yosys stopped before technology mapping (``synth -run
+:fine`` and ``techmap``), which no make target runs. Generic gates are not
+cells, but their shares show where a unit's logic lies.
 
 The integer free list has 256 registers and 24 checkpoints. After mapping it
 holds 7,019 flops, 6,144 of which are the allocation masks. Every mask bit is
@@ -468,7 +474,7 @@ Layout
 The engine is laid out unit by unit with the stock OpenROAD flow scripts on
 ASAP7. The engine has 639,755 cells in run D of ``make synth-engine``, about
 sixteen times what the flow takes whole, and the engine run keeps the hierarchy
-so that its unit table gives the size of each block. Every unit is a block of
+so that its statistics give the size of each block. Every unit is a block of
 its own, run from one config (``syn/pnr/config.mk``) and one SDC
 (``syn/pnr/constraints.sdc``). You choose the unit with ``PNR_UNIT``:
 

@@ -1,0 +1,155 @@
+#!/usr/bin/env bash
+# Synthesis and timing of one unit or of the engine
+set -euo pipefail
+cd "$(dirname "$0")/.."
+source syn/asap7_libs.sh
+unit=${1:-} period=3125
+files=$(grep -v '^+incdir' rtl/ysmt_engine.f | tr '\n' ' ')
+case $unit in
+  "") top=${SYNTH_TOP:-ysmt_engine} config="defines ${SYNTH_DEFINES:-none}" ;;
+  ysmt_issue_queue) top=ysmt_syn_iq0_loop config="IQ0, 24 entries, ALU0 and ALU/BR, ALU buses fed back from its own grants" ;;
+  ysmt_free_list) top=$unit config="integer class (module defaults)" ;;
+  ysmt_dispatch | ysmt_rob_commit | ysmt_recovery) top=$unit config="default parameters" ;;
+  *) echo "usage: syn/synth.sh [ysmt_issue_queue|ysmt_dispatch|ysmt_free_list|ysmt_rob_commit|ysmt_recovery]" && exit 1 ;;
+esac
+
+# Keep the hierarchy of the engine and place its large arrays in register-file
+# macros, and flatten a unit
+if [ -z "$unit" ]; then
+  out=build/syn/engine limit=${SYNTH_ENGINE_LIMIT:-10800} flatten=
+  [ "$top" = ysmt_engine ] || out=build/syn/engine_$top
+  read_slang="read_slang --keep-hierarchy -D SYNTHESIS -D YSMT_RAM_MACROS${SYNTH_DEFINES:+$(printf ' -D %s' $SYNTH_DEFINES)}"
+  macros="fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
+else
+  out=build/syn/$unit limit=${SYNTH_LIMIT:-900} flatten=-flatten macros= files+=" syn/ysmt_syn_iq0_loop.sv"
+  read_slang="read_slang -D SYNTHESIS"
+fi
+out=${SYNTH_OUT:-$out} name=${unit:-$top}
+rm -rf "$out"
+mkdir -p "$out/lib"
+
+# Record a run that could not be measured
+not_run() {
+  echo "synth: $name: NOT RUN: $1"
+  printf 'top: %s\nconfig: %s\nstatus: not run\nreason: %s\n' "$top" "$config" "$1" >"$out/report.txt"
+  exit 1
+}
+
+# Check the tools, unpack the slow-corner libraries and collect the macros,
+# whose single corner is used for every corner
+for tool in yosys sta timeout python3 /usr/bin/time; do
+  command -v "$tool" >/dev/null || not_run "$tool is not installed"
+done
+[ -n "${FLOW_HOME:-}" ] || not_run "FLOW_HOME is not set"
+echo "synth: $name: unpacking ASAP7 RVT SS libraries"
+unpack_ss_libs "$out/lib"
+macro_libs=()
+for macro in $macros; do
+  macro_libs+=("$FLOW_HOME/platforms/asap7/lib/NLDM/$macro.lib")
+  [ -f "${macro_libs[-1]}" ] || not_run "missing macro library $macro"
+  [ -f "$FLOW_HOME/platforms/asap7/lef/$macro.lef" ] || not_run "missing macro LEF $macro"
+done
+liberty="${libs[*]/#/-liberty } ${macro_libs[*]/#/-liberty }"
+
+# Synthesize without the platform's don't-use cells, reading the cell views
+# before the check so that it sees the pin directions
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$out/abc.constr"
+cat >"$out/synth.ys" <<EOF
+$(for lib in "${macro_libs[@]}"; do echo "read_liberty -lib $lib"; done)
+$read_slang -I rtl --top $top $files
+hierarchy -check -top $top
+synth -top $top $flatten
+rename -wire
+dfflibmap -liberty $seq_lib $dont_use
+opt
+setundef -zero
+abc -D $period -constr $out/abc.constr ${libs[*]/#/-liberty } $dont_use
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+$(for lib in "${libs[@]}"; do echo "read_liberty -lib $lib"; done)
+tee -o $out/check.txt check
+tee -o $out/stat.txt stat -top $top $liberty
+tee -q -o $out/stat.json stat -json -top $top $liberty
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+EOF
+echo "synth: $name: synthesizing $top ($config), limit $limit s"
+begin=$SECONDS status=0
+timeout "$limit" /usr/bin/time -v -o "$out/yosys_time.txt" yosys -q -l "$out/yosys.log" -s "$out/synth.ys" \
+  >/dev/null 2>&1 || status=$?
+synth_time=$((SECONDS - begin))
+[ "$status" -ne 124 ] || not_run "synthesis did not finish in $((limit / 60)) minutes"
+[ "$status" -eq 0 ] || not_run "Yosys failed (exit $status), see $out/yosys.log"
+problems=$(awk '/Found and reported/ {print $4; exit}' "$out/check.txt")
+[ -n "$problems" ] || not_run "no result from the Yosys netlist check"
+echo "synth: $name: synthesis done in $synth_time s"
+
+# Sum the cells, area, flops and macros of the whole design
+python3 -c '
+import json, sys
+design = json.load(open(sys.argv[1]))["design"]
+types = design["num_cells_by_type"]
+flops = sum(n for t, n in types.items() if t.startswith(("DFF", "ASYNC_DFF")))
+macros = sum(n for t, n in types.items() if t.startswith("fakeregfile"))
+print("total cells %d\ntotal area %.1f\ntotal flops %d\ntotal macros %d" % (design["num_cells"], design["area"], flops, macros))
+' "$out/stat.json" >"$out/units.txt" || not_run "could not read the Yosys statistics"
+
+# Time the worst paths of each kind, the ready-to-ready loop of the queue
+# harness and the failing endpoints among the 5,000 worst register endpoints
+cat >"$out/sta.tcl" <<EOF
+foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
+read_verilog $out/netlist.v
+link_design $top
+read_sdc syn/constraints.sdc
+proc path_line {label args} {
+  set path [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}\$args] 0]
+  if {\$path eq ""} { puts "\$label: none"; return }
+  puts [format "%s: slack %.0f ps, arrival %.0f ps, from %s to %s" \$label [get_property \$path slack] \\
+    [get_property [lindex [get_property \$path points] end] arrival] \\
+    [get_full_name [get_property \$path startpoint]] [get_full_name [get_property \$path endpoint]]]
+}
+set clocks [all_registers -clock_pins]
+set data [all_registers -data_pins]
+set ready [get_cells -quiet {u_queue.ready?_q*}]
+path_line worst
+path_line reg2reg -from \$clocks -to \$data
+path_line in2reg -from [all_inputs] -to \$data
+path_line reg2out -from \$clocks -to [all_outputs]
+path_line in2out -from [all_inputs] -to [all_outputs]
+if {[llength \$ready] > 0} { path_line loop -from \$ready -to \$ready }
+puts "tns: [format %.0f [total_negative_slack -max]] ps"
+set ends [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1 -from \$clocks -to \$data]
+set violating 0
+foreach path \$ends { if {[get_property \$path slack] < 0} { incr violating } }
+puts "violating: \$violating of [llength \$ends] register endpoints listed"
+report_checks -path_delay max -digits 1 -fields {fanout} > $out/worst_path.txt
+report_checks -path_delay max -digits 1 -fields {fanout} -from \$clocks -to \$data > $out/reg2reg_path.txt
+if {[llength \$ready] > 0} { report_checks -path_delay max -digits 1 -from \$ready -to \$ready > $out/loop_path.txt }
+EOF
+echo "synth: $name: timing with OpenSTA at $period ps"
+begin=$SECONDS status=0
+timeout "$limit" /usr/bin/time -v -o "$out/sta_time.txt" sta -no_init -no_splash -exit "$out/sta.tcl" \
+  >"$out/sta.log" 2>&1 || status=$?
+[ "$status" -ne 124 ] || not_run "timing did not finish in $((limit / 60)) minutes"
+[ "$status" -eq 0 ] || not_run "OpenSTA failed (exit $status), see $out/sta.log"
+slack=$(sed -nE 's/^worst: slack (-?[0-9]+) ps.*/\1/p' "$out/sta.log")
+[ -n "$slack" ] && grep -qE '^reg2reg: slack -?[0-9]+ ps' "$out/sta.log" && grep -q '^violating:' "$out/sta.log" ||
+  not_run "unparsed or missing path in $out/sta.log"
+
+# Write the report
+verdict=met
+[ "$slack" -ge 0 ] || verdict=missed
+{
+  printf 'top: %s\nconfig: %s\nstatus: %s at %s ps\n' "$top" "$config" "$verdict" "$period"
+  echo "synthesis time: $synth_time s, peak memory $(awk '/Maximum resident/ {print int($NF / 1024)}' \
+    "$out/yosys_time.txt") MiB"
+  echo "timing time: $((SECONDS - begin)) s, peak memory $(awk '/Maximum resident/ {print int($NF / 1024)}' \
+    "$out/sta_time.txt") MiB"
+  echo "netlist check: $problems problems"
+  grep -E '^(worst|reg2reg|in2reg|reg2out|in2out|loop|tns|violating):' "$out/sta.log"
+  cat "$out/units.txt"
+} >"$out/report.txt"
+cat "$out/report.txt"
+echo "synth: $name: $verdict, worst slack $slack ps"
+[ "$verdict" = met ]
