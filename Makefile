@@ -1,20 +1,17 @@
 # Yola-SMT engine
 
 SHELL := /bin/bash
-
-.PHONY: all lint elab test test-unit test-top coverage coverage-unit coverage-top coverage-report \
-	mutants model formal clean
-
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
+GATE_SYNTH ?= build/syn/engine
+
+.PHONY: all lint elab formal mutants test test-unit test-top coverage coverage-unit coverage-top \
+	coverage-report model clean gate gate-sim gate-x
 
 all: lint elab test
 
-lint:
-	bash scripts/lint.sh
-
-elab:
-	bash scripts/elab.sh
+lint elab formal mutants:
+	bash scripts/$@.sh
 
 test: test-unit test-top
 
@@ -24,43 +21,32 @@ test-unit:
 test-top:
 	bash dv/scripts/run_top.sh
 
-COVERAGE_ENV = COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE)
-
+# Run both suites with coverage and the report, even when one fails
 coverage:
-	$(COVERAGE_ENV) bash scripts/coverage.sh all
+	status=0; for target in coverage-unit coverage-top coverage-report; do $(MAKE) $$target || status=1; done; \
+	exit $$status
 
 coverage-unit:
-	bash scripts/coverage.sh unit
+	rm -f build/coverage/data/unit_*.dat
+	YSMT_COVERAGE=1 bash scripts/unit.sh
 
 coverage-top:
-	bash scripts/coverage.sh top
+	rm -f build/coverage/data/top_*.dat
+	YSMT_COVERAGE=1 bash dv/scripts/run_top.sh
 
 coverage-report:
-	$(COVERAGE_ENV) bash scripts/coverage.sh report
-
-mutants:
-	bash scripts/mutants.sh
+	COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE) python3 dv/coverage/report.py
 
 model:
 	bash model/run.sh
 
-formal:
-	bash scripts/formal.sh
-
 clean:
 	rm -rf build
 
-include syn/Makefile.inc
-
-# Gate-level checks of a synthesis run, outside CI
-GATE_SYNTH ?= build/syn/engine
-
-.PHONY: gate gate-sim gate-x
-
+# Check the netlist of a synthesis run, outside CI
 gate: gate-sim gate-x
 
-gate-sim:
-	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/gate_sim.sh
+gate-sim gate-x:
+	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/$(subst -,_,$@).sh
 
-gate-x:
-	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/gate_x.sh
+include syn/Makefile.inc

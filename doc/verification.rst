@@ -805,8 +805,8 @@ wall-clock limit of one test in seconds (1800). Named rows can be run alone,
 for example ``bash scripts/mutants.sh m05 m10``.
 
 A row's test is ``unit:NAME`` for the whole unit test or
-``unit:NAME:PART,PART`` for some of its parts, which the run script takes from
-``YSMT_UNIT_PARTS``. The parts are the configurations of the free-list,
+``unit:NAME:PART,PART`` for some of its parts, which ``scripts/unit.sh`` takes
+as its argument ``NAME:PART,PART``. The parts are the configurations of the free-list,
 register and rename cluster tests, the two testbenches of the issue queue test
 (``issue_queue`` and ``schedule``) and the named runs of the reorder buffer test
 (for example ``mispredict:23``). A rename part can name its tests after a slash,
@@ -892,7 +892,7 @@ kind        ``control`` or ``data``
 old, new    The line before and after the fault, without its indent
 operator    One of the five operators above
 test        The test that ran, ``unit:NAME`` or ``unit:NAME:PART,PART`` for
-            ``dv/unit/NAME/run.sh``, ``top:NAME`` for one top-level test
+            ``scripts/unit.sh``, ``top:NAME`` for one top-level test
 status      ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 reason      Why a row is equivalent or waived, or what its test was before
 ==========  ==================================================================
@@ -1353,9 +1353,9 @@ so you can check the netlist of any run, for example::
 
     make gate-sim gate-x GATE_SYNTH=<tree>/build/syn/engine
 
-The size defines of a reduced run (``SYNTH_DEFINES`` of
-``syn/synth_engine.sh``) are read from its ``synth.ys``, and the testbench is
-built with the same defines.
+The size defines of a reduced run (``SYNTH_DEFINES`` of ``make
+synth-engine``) are read from its ``synth.ys``, and the testbench is built
+with the same defines.
 
 ``make gate-sim`` runs ``dv/gate/gate_sim.sh``. It takes the units named in
 ``GATE_UNITS`` from the netlist (the netlist's top, the whole engine, by
@@ -1423,8 +1423,8 @@ was run with ``GATE_SYNTH`` naming its folder. Icarus compiled it in 460 s and
 simulated the 208 cycles in 215 s, in at most 7,433 MiB. The unknown data and
 status bits are not checked, and which bits they are has not been examined.
 
-The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint bash
-syn/synth_engine.sh`` and was run with
+The checkpoint netlist comes from ``SYNTH_TOP=ysmt_checkpoint make
+synth-engine`` and was run with
 ``GATE_SYNTH=build/syn/engine_ysmt_checkpoint``. It is the only unit whose
 netlist has been simulated in the engine, so the model of
 ``fakeregfile_32x46`` has run in a test and the model of ``fakeregfile_64x64``
@@ -1456,11 +1456,11 @@ Coverage
 coverage of the RTL and with the cover points of the testbench
 (``--coverage-line --coverage-user``). Its test verdicts are those of
 ``make test``, with the same known failures, so the suites need not run twice.
-Each run writes its own data file into ``build/coverage/data``. The data files
-are then merged with ``verilator_coverage`` into ``build/coverage/merged.dat``,
-the lcov file ``merged.info`` and annotated sources in
-``build/coverage/annotated``, and ``dv/coverage/report.py`` writes
-``build/coverage/report.txt``. The report holds the table of units, the cover
+Each run writes its own data file into ``build/coverage/data``.
+``dv/coverage/report.py`` then merges the data files with
+``verilator_coverage`` into ``build/coverage/merged.dat``, the lcov file
+``merged.info`` and annotated sources in ``build/coverage/annotated``, and
+writes ``build/coverage/report.txt``. The report holds the table of units, the cover
 points with their counts, and every line of the RTL with a line or branch point
 that was not hit.
 
@@ -1472,7 +1472,7 @@ the report::
    make coverage-report
 
 The build scripts take the coverage build from ``YSMT_COVERAGE=1``, which
-``scripts/coverage.sh`` sets. The top-level testbench is then built into
+the coverage targets set. The top-level testbench is then built into
 ``build/coverage/top``, so a plain build in ``build/top`` is never mistaken for
 an instrumented one.
 
@@ -1651,7 +1651,7 @@ a walk is pending.
 
 The cost of the instrumentation was measured on the reorder buffer test, whose
 nine runs took 60.2 s of CPU time instrumented and 54.0 s plain, 11% more, as
-the simulation reports of ``bash dv/unit/rob/run.sh`` give them with and
+the simulation reports of ``bash scripts/unit.sh rob`` give them with and
 without ``YSMT_COVERAGE=1``. The 103 instrumented top-level tests took 178 s
 of simulation CPU time together, so the build of the testbench dominates that
 suite. Wall-clock times of the suites could not be

@@ -299,13 +299,14 @@ the first cycle after every reset. Run it from the top of the repository:
 
 .. code-block:: sh
 
-   dv/unit/rob/run.sh
-   DEFINES="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8" \
-     BUILD=build/rob_unit2 dv/unit/rob/run.sh
+   bash scripts/unit.sh rob
+   YSMT_UNIT_DEFINES="+define+YSMT_NUM_THREADS=2 +define+YSMT_INT_SPARE=8 +define+YSMT_FP_SPARE=8" \
+     YSMT_UNIT_BUILD=build/unit_small bash scripts/unit.sh rob
 
-You can pass extra arguments to the simulation, for example ``+cycles=5000``, or
-``+debug_from=N`` to print completions, dispatches and flushes from cycle N. Every
-test prints its progress and ends with ``N passed, N failed``.
+You can pass extra arguments to the simulation in ``YSMT_UNIT_ARGS``, for example
+``+cycles=5000``, or ``+debug_from=N`` to print completions, dispatches and
+flushes from cycle N. Every test prints its progress and ends with ``N passed, N
+failed`` in its log, ``build/unit/rob_<test>_<seed>.log``.
 
 ================  ====  ===================================================================
 Test              Seed  Traffic

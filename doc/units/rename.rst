@@ -352,8 +352,8 @@ Two testbenches exercise the cluster. Run them from the repository root:
 
 .. code-block:: text
 
-   bash dv/unit/free_list/run.sh
-   bash dv/unit/rename/run.sh
+   bash scripts/unit.sh free_list
+   bash scripts/unit.sh rename
 
 The free-list test builds the integer and FP lists in the full and the
 two-thread configuration. On six named seeds it runs random allocation, free,

@@ -248,8 +248,8 @@ Run both with:
 
 .. code-block:: sh
 
-   dv/unit/issue_queue/run.sh
-   YSMT_NUM_THREADS=2 dv/unit/issue_queue/run.sh
+   bash scripts/unit.sh issue_queue
+   YSMT_UNIT_DEFINES=+define+YSMT_NUM_THREADS=2 bash scripts/unit.sh issue_queue
 
 Every run ends with a line ``N passed, N failed``. The queue tests count one test
 per named seed (1, 7, 42, 4242 and 20261220) and queue, and the cluster test one
