@@ -1,57 +1,38 @@
 #!/usr/bin/env bash
-# Check the replay models with rumur
-set -euo pipefail
-
-root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
-build="${root}/build/model"
-models=(ysmt_lsu_protocol ysmt_replay_pipeline)
-
-# Each model runs in under five minutes; a run past ten is stopped as hung
-limit=600
-
-# Check the tools
+# Replay models in rumur
+set -uo pipefail
+cd "$(dirname "$0")/.."
+build=build/model
+status=0
+mkdir -p "$build"
 for tool in rumur gcc timeout; do
-  if ! command -v "${tool}" > /dev/null; then
-    echo "model: ${tool} not found (apt-get install rumur gcc)" >&2
-    exit 1
-  fi
+  command -v "$tool" >/dev/null || { echo "model: $tool not found (apt-get install rumur gcc)"; exit 1; }
 done
 
-mkdir -p "${build}"
-status=0
-
-for model in "${models[@]}"; do
-  source_file="${root}/model/${model}.m"
-  c_file="${build}/${model}.c"
-  binary="${build}/${model}"
-  log="${build}/${model}.log"
+for model in ysmt_lsu_protocol ysmt_replay_pipeline; do
+  log=$build/$model.log
+  begin=$SECONDS
 
   # Generate and compile the verifier
-  echo "model: ${model}: generating C"
-  rumur --threads 2 --output "${c_file}" "${source_file}"
-  echo "model: ${model}: compiling"
-  gcc -std=c11 -O2 -mcx16 -o "${binary}" "${c_file}" -lpthread
+  echo "model: $model: generating and compiling the verifier"
+  if ! rumur --threads 2 --output "$build/$model.c" "model/$model.m" ||
+    ! gcc -std=c11 -O2 -mcx16 -o "$build/$model" "$build/$model.c" -lpthread; then
+    echo "model: $model: FAIL, no verifier"
+    status=1
+    continue
+  fi
 
-  # Run it and keep the log
-  echo "model: ${model}: running (log in ${log})"
-  start=$(date +%s)
-  set +e
-  timeout "${limit}" "${binary}" --color=never > "${log}" 2>&1
+  # Run it, and stop a run past ten minutes as hung, because each model takes under five
+  echo "model: $model: running (log in $log)"
+  timeout 600 "$build/$model" --color=never >"$log" 2>&1
   rc=$?
-  set -e
-  elapsed=$(( $(date +%s) - start ))
-
-  # Report states, time and result
-  grep -E "states, .* rules fired" "${log}" | sed "s/^[[:space:]]*/model: ${model}: /" || true
-  grep -E "cover .* (hit|not hit)" "${log}" | sed "s/^[[:space:]]*/model: ${model}: /" || true
-  if [[ ${rc} -eq 0 ]] && grep -q "No error found" "${log}"; then
-    echo "model: ${model}: PASS in ${elapsed} s"
+  grep -E "states, .* rules fired|cover .* (hit|not hit)" "$log" | sed "s/^[[:space:]]*/model: $model: /"
+  if [ $rc -eq 0 ] && grep -q "No error found" "$log"; then
+    echo "model: $model: PASS in $((SECONDS - begin)) s"
   else
-    grep -A2 "error trace for" "${log}" | grep -v "^[[:space:]]*$" \
-      | sed "s/^[[:space:]]*/model: ${model}: /" || true
-    echo "model: ${model}: FAIL (exit ${rc}) in ${elapsed} s, see ${log}"
+    grep -A2 "error trace for" "$log" | grep -v "^[[:space:]]*$" | sed "s/^[[:space:]]*/model: $model: /"
+    echo "model: $model: FAIL (exit $rc) in $((SECONDS - begin)) s, see $log"
     status=1
   fi
 done
-
-exit "${status}"
+exit $status

@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# Elaborate the whole design in Yosys and check the netlist
+# Elaboration of the whole design in Yosys
 set -euo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build/elab
 files=$(grep -v '^+incdir' rtl/ysmt_engine.f | tr '\n' ' ')
-log=build/elab/elab.log
 
+# Fail on a latch, a combinational loop, an undriven or a multiply driven net
 echo "elab: reading the design through slang"
-yosys -q -l "$log" -p "
+yosys -q -l build/elab/elab.log -p "
   read_slang -D SYNTHESIS -I rtl --top ysmt_engine $files
   hierarchy -check -top ysmt_engine
   proc
@@ -17,7 +17,5 @@ yosys -q -l "$log" -p "
   check -assert
   stat
 " >/dev/null
-
-# Report the checks that ran
-grep -E 'Found and reported|problems' "$log" || true
+grep -E 'Found and reported|problems' build/elab/elab.log || true
 echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
