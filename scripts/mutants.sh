@@ -20,11 +20,14 @@ if printf '%s\n' "${rows[@]}" | cut -f8 | grep -q '^top:' &&
   echo "mutants: ERROR: Spike could not be installed, see $out/install_spike.log"
 fi
 
-# Give the first line of a unit test that means a failed run
-first_failure() {
-  grep -hE '^unit: .* FAILED|FAIL |^ *(MISMATCH|ERROR) |^ *[a-z_ ]*:? ?[0-9]+ passed, [1-9][0-9]* failed|[Aa]ssertion.*failed' \
-    "$1.log" "$1"/build/unit/*.log 2>/dev/null | grep -v '^unit: build of' | head -n 1 | sed -E 's/^[[:space:]]+//' | cut -c1-100
+# Give the first line of the logs of a unit test that matches a pattern, the
+# runs before the runner
+first_line() {
+  cat "$1"/build/unit/*.log "$1.log" 2>/dev/null | grep -E "$2" | grep -v '^unit: build of' | head -n 1 |
+    sed -E 's/^[[:space:]]+//' | cut -c1-100
 }
+failure='^unit: .* FAILED|FAIL |^ *(MISMATCH|ERROR) |^ *[a-z_ ]*:? ?[0-9]+ passed, [1-9][0-9]* failed|[Aa]ssertion.*failed'
+
 
 # Apply one mutant to a copy of the tree and run its test there
 run_mutant() {
@@ -56,15 +59,15 @@ run_mutant() {
   if [[ $test == unit:* ]]; then
     YSMT_JOBS=2 setsid bash "$dir/scripts/unit.sh" "${test#unit:}" >"$dir.log" 2>&1 &
     pid=$!
-    while kill -0 "$pid" 2>/dev/null && [ -z "$(first_failure "$dir")" ]; do
+    while kill -0 "$pid" 2>/dev/null && [ -z "$(first_line "$dir" "$failure")" ]; do
       [ $((SECONDS - begin)) -lt "$limit" ] || { status=124 && break; }
       sleep 2
     done
     kill -- -"$pid" 2>/dev/null
     wait "$pid" || [ $status -eq 124 ] || status=1
-    verdict=$(first_failure "$dir")
-    if grep -hsE -m 1 ': unknown (unit|part) ' "$dir.log" "$dir"/build/unit/*.log >"$dir.unknown"; then
-      verdict="not run: $(head -n 1 "$dir.unknown")"
+    verdict=$(first_line "$dir" "$failure")
+    if [ -n "$(first_line "$dir" ': unknown (unit|part) ')" ]; then
+      verdict="not run: $(first_line "$dir" ': unknown (unit|part) ')"
     elif [ $status -eq 124 ]; then
       verdict="not run: time-out after $limit s"
     elif [ -n "$verdict" ]; then
