@@ -88,9 +88,9 @@ def percent(hit, total):
 
 
 def table_cells(counts):
-    """Lines and branches hit, of all, and in percent"""
-    return (f"{counts[0]:>6}/{counts[1]:<6} {percent(*counts[:2]):6.1f} "
-            f"{counts[2]:>6}/{counts[3]:<6} {percent(*counts[2:]):6.1f}")
+    """Lines and branches hit, of all, and in percent, or dashes where there are none"""
+    return " ".join(f"{f'{hit}/{total}':>13} {percent(hit, total):6.1f}" if total else f"{'-':>13} {'-':>6}"
+                    for hit, total in (counts[:2], counts[2:]))
 
 
 def main():
