@@ -337,9 +337,7 @@ breaks the static bound and the counted bound at a limit of 2.
        and 16 while a thread is passed over and must reach the cover point
        ``age_write_aged``. The share block checks max(old, new) + 3 around
        each write, and from the first choice under the new limit the larger
-       of the new limit and the passes already made, plus three. The test
-       stops at the write of 3 over 255 on the engine's assertion
-       ``AgeWithinBound`` and is a known failure
+       of the new limit and the passes already made, plus three
    * - 27
      - The wait of up to three cycles after a cut group. The cut thread was
        chosen, so its age is already zero, and its wait delays no other

@@ -818,8 +818,7 @@ The block counts these cover points, and a test that names one in
                                         writes in mid-traffic, each made while a thread is passed over:
                                         1, 3, 2, 255, 3, 1, 2, 0, 4 (200 cycles after the 0), 255, 1
                                         and 16. It must reach ``aged_chosen`` and ``age_write_aged``
-                                        (design review case 26). The engine stops it at the fifth
-                                        write, so it is a known failure
+                                        (design review case 26)
    ``age_guard_static_switch``          The same threads under a limit of 4. ``MODE`` turns static mode on
                                         while a run of passes nears the limit and back to dynamic mode 200
                                         cycles later, twelve times, then three times more under a limit of
@@ -1981,9 +1980,7 @@ A thread under its ROB minimum but above another minimum is not checked.
 and ``MODE`` in mid-traffic. They time each write from the share block's runs
 of passes, which are a lower bound of the engine's ages, so a switch that
 falls while a thread is aged is reached by chance and counted, not forced.
-The limit write test stops at its fifth write on the engine's assertion
-``AgeWithinBound``, so the later limits (1, 2, 0, 4, 255 and 16 again) are not
-reached in mid-traffic. After a write that turns static mode
+After a write that turns static mode
 on, the minimum check allows three more passes until every thread has been
 renamed or has been ineligible, so in those cycles a wrong static choice is
 caught only by the age guard's bound. The rename cluster test models the guard in its reference of the thread

@@ -29,9 +29,10 @@ with one clock at 320 MHz.
   choice by fewest micro-ops in flight, and admission of the longest prefix
   that fits exact registered allowances.
 - An age guard in the thread choice: a thread under its ROB minimum that was
-  passed over for `RENAME_AGE` choices in a row (16 after reset) is chosen
-  next, so a thread below its minimums waits at most `RENAME_AGE` + 3 choices
-  in both modes.
+  passed over for `RENAME_AGE` choices in a row (16 after reset, any value
+  from 0 to 255, 0 turns the guard off) is aged, and aged threads are chosen
+  first, the one that has waited longest first. A thread below its minimums
+  is passed over at most `RENAME_AGE` + 3 times in a row in both modes.
 - Free lists with a candidate buffer that gives four registers per cycle
   wherever the free registers lie, allocation masks per checkpoint, busy tables
   with same-cycle bypass.
@@ -68,14 +69,14 @@ with one clock at 320 MHz.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, and docutils on every chapter | yes |
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster, reorder buffer, issue queue, APB registers) and the top-level tests against the Spike commit logs | through `make coverage` |
+| `make test` | Unit testbenches (free list, rename cluster with the age guard's rule check, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
 | `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
-| `make formal` | SymbiYosys proofs of `formal/*.sby` on the two-thread build with eight spare registers | yes |
+| `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
-| `make synth` | Synthesis and timing of single units and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates | no |
-| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`) | no |
-| `make gate-sim`, `make gate-x` | A synthesized netlist in place of the RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs (`GATE_SYNTH` names the synthesis folder) | no |
+| `make synth` | Synthesis and timing of single units (`make synth-<unit>`) and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets | no |
+| `make gate-sim`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
 The larger ones are laid out with fewer entries and the same ports: the reorder
