@@ -1713,7 +1713,10 @@ event is internal, the dispatch unit, the recovery unit and the IQ1 select
 through hierarchical references. The share cover points follow the counters of
 the share block. ``dv/coverage/cover_points.txt`` names the test that must
 reach each point, and the report prints every count, the number of tests that
-reached it, and the count in the named test.
+reached it, and the count in the named test. The report fails when a point is
+not reached by its named test, unless that test is listed in
+``dv/tests/known_failures.list``. Such a point is then printed as a known issue
+beside the failure of its test.
 
 .. table:: Cover points
 
@@ -1850,7 +1853,10 @@ reachability, and no test was added for them.
    ``share_miss_throttle``                     92953     27  ``fairness_missing_dynamic``         19665
    ========================================  =======  =====  ==================================  ======
 
-Every cover point was reached by its named test. The two that were missing at
+In the last run every cover point but ``share_static_aged`` was reached by its
+named test. That point is reached only by ``age_guard_static_switch_shares``,
+which then stops on a property, and its named test
+``age_guard_static_switch`` is a listed known failure. The two that were missing at
 first are reached by ``data_loops_cpl_in_flush``, in which the execution model
 presents the completions of micro-ops that the flush of the same cycle kills
 (``+cpl_in_flush``), as the interface allows in F, and by

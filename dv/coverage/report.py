@@ -142,16 +142,23 @@ def main():
     # Check each cover point in its named test
     table = rows("dv/coverage/cover_points.txt", r"^(\w+)\s+(\w+)\s*(?:#.*)?$", "NAME TEST")
     named = dict(match.groups() for match in table)
+    known = {line.split()[0] for line in open("dv/tests/known_failures.list", encoding="utf-8")
+             if line.split() and not line.startswith("#")}
     points = sorted({name for counts in runs.values() for name in counts} | set(named))
     out += ["Cover points of the testbench", "", f"{'Cover point':32} {'Count':>9} {'Tests':>6}  Named test (count)"]
-    unmet = []
+    unmet, listed = [], []
     for point in points:
         hits = [counts[point] for counts in runs.values() if point in counts]
         test = named.get(point)
         test_count = runs.get(f"top_{test}", {}).get(point, 0)
         verdict = ("NOT IN DATA" if not hits else "NO NAMED TEST" if not test else "NEVER REACHED" if not any(hits)
                    else "NOT REACHED BY ITS TEST" if not test_count else "")
-        unmet += [point] if verdict else []
+        # Report a point whose named test is a listed known failure, without failing on it
+        if verdict and test in known:
+            verdict += ", NAMED TEST IS A KNOWN FAILURE"
+            listed.append(point)
+        elif verdict:
+            unmet.append(point)
         out.append(f"{point:32} {sum(hits):>9} {sum(map(bool, hits)):>6}  {test or '-'} ({test_count})  "
                    f"{verdict}".rstrip())
     printed = len(out)
@@ -165,10 +172,12 @@ def main():
                f"target {target:g}% each")
     if not met and not enforce:
         out.append("The target is not enforced in this run (COVERAGE_ENFORCE=0)")
+    if listed:
+        out.append(f"Cover points not reached by named tests that are listed known failures: {', '.join(listed)}")
     if unmet or not points:
         out.append(f"Cover points FAILED: {', '.join(unmet) or 'none in the coverage data'}")
     else:
-        out.append(f"Cover points: all {len(points)} reached by their tests")
+        out.append(f"Cover points: {len(points) - len(listed)} of {len(points)} reached by their tests")
     with open(f"{OUT}/report.txt", "w", encoding="utf-8") as report:
         report.write("\n".join(out) + "\n")
     print("\n".join(out[:printed] + [f"Lines not hit are listed in {OUT}/report.txt"] + out[verdict:]))

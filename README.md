@@ -164,12 +164,13 @@ layout, the replay model, the verification plan and the design review table.
 | Passes of a thread under its ROB minimum before it is chosen, reset age limit | at most `RENAME_AGE` + 3 (19) | longest run 16, in `fairness_missing_dynamic`; longest wait in `mt_double_flush_last_reg_s22` 9 cycles (344 before the age guard) | `make test` (share block) |
 | Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,394 of 2,401), 99.5% of branches (2,715 of 2,729), no unit below 90% | `make coverage` |
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | all 33 reached by their named tests | `make coverage` |
-| Formal proofs on the two-thread build with eight spare registers | every proof passes | 9 of 9: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10), register partition (bounded, depth 4) | `make formal` |
-| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) proved equivalent by eqy, none waived | `make mutants` |
-| Control outputs of the engine netlist (641,285 cells) from unknown values in Icarus, idle inputs | known within the cycle after reset ends | known from the first cycle of reset | `make gate-x` |
+| Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 11 of 12 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the register partition's cover runs (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 4 and is a listed known failure (`NOCOVER`) | `make formal` |
+| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and was proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` does not run), none waived | `make mutants` |
+| Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
+| Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
-| Worst slack of the synthesized units, before placement | 0 ps or more | 4 ps (``ysmt_rob_commit``) | `make synth` |
-| Worst slack of the whole engine with the age guard, before placement, 641,285 cells | 0 ps or more | 97 ps (`MODE` register through the partition to the thread choice), 100 ps from an input, no failing path | `make synth-engine` (run E) |
+| Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); the other units were last run on an earlier design | `make synth-ysmt_rob_commit` |
+| Worst slack of the whole engine before placement, 640,768 cells (run F, before the age guard chose the oldest aged thread) | 0 ps or more | 34 ps (`fe_group_i` to the thread choice), 119 ps register to register (`MODE` register through the partition to the thread choice), no failing path | `make synth-engine` (run F) |
 | Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
