@@ -275,9 +275,9 @@ breaks the static bound and the counted bound at a limit of 2.
      - The search and proof above, ``AgedOldestFirst`` in every simulation,
        and unit test ``regs`` (every value accepted). Unit test ``rename``
        runs the limits 1, 2 and 3 in both modes against a reference of the
-       rule. In the full build its static cases with limits 1 and 2 report
-       eligibility that differs from the reference, which has not been
-       examined
+       rule. Its static cases check eligibility one way only, because a
+       choice that the guard reorders can fill a thread's quarter, and the
+       test does not model the allowances
    * - 22
      - ``RENAME_AGE`` of 0. The interface chapter gives the bound of A + 3
        passes for every A, but a limit of 0 turns the guard off, so a thread

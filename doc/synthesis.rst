@@ -96,6 +96,14 @@ Each column is one run of ``make synth-engine`` on a different design:
   placement on every path, and its netlist gives the unit budgets of the
   layouts and is the netlist of the gate-level checks.
 
+The age guard that chooses the oldest aged thread came after run F. Its
+engine run was started and then stopped before it finished, to leave memory to
+the layout runs, so no engine run has measured it. In the unit run of
+``ysmt_dispatch`` (``make synth-ysmt_dispatch``, flat 625 ps budgets) the change
+cut the worst slack from 806 ps to 788 ps and the slack of the worst input
+path to the rotating pointer from 920 ps to 788 ps. A loss of that size on the
+34 ps input path of run F would fail 3.125 ns.
+
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
 so Yosys had well under one core. Run D had a lightly loaded machine, run E
 a machine at a load of 20 to 60, and run F one core of its own on a machine at a
@@ -587,7 +595,9 @@ its own, run from one config (``syn/pnr/config.mk``) and one SDC
 with ``NUM_CORES`` cores (4 unless set), then ``syn/pnr_check.py``, which reads
 the reports of the run folder and writes the table row to ``row.txt``.
 ``PNR_TARGET`` stops the flow at one of its targets (for example ``synth``)
-without the check. The run folder is kept, so a rerun starts at the first step
+without the check. ``PNR_RETIME=1`` keeps a finished layout and repeats only its
+final report with the current budgets, which times a layout made with other
+budgets (the budgets it was made with are kept in ``layout_budget.sdc``). The run folder is kept, so a rerun starts at the first step
 whose inputs changed. New budgets restart it at the check of the synthesized
 netlist, because the Yosys netlist does not depend on them.
 
@@ -608,6 +618,11 @@ one corner, which is used at both.
    Setting                      Value     Reason
    ===========================  ========  ==================================================
    ``CORE_UTILIZATION``         40 %      Room for the wide unit buses and repair buffers
+   ``PNR_PIN_LIMITED_USE``      7 to      Lower use of the units with many ports for their
+                                35 %      cells (dispatch 7, issue stage 7, registers 9,
+                                          rename 16, replay 25, retire 14, reorder buffer
+                                          35), because the pin placer needs about 0.1 um
+                                          of die edge per port on M4 and M5
    ``PLACE_DENSITY``            0.55      Spreads the cells for routing
    ``HOLD_SLACK_MARGIN``        10 ps     Hold repair margin at every corner
    ``SKIP_INCREMENTAL_REPAIR``  1         The router can stop with DRT-9419 after a
@@ -684,39 +699,54 @@ cells and macros.
 
 .. table:: Results of ``PNR_UNIT=<unit> make pnr``
 
-   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
-   Unit                  Size           Cells     Area         WC       WC       BC       BC       DRC   Run time
-                                                  (um^2)       setup    hold     setup    hold           (min)
-                                                               (ps)     (ps)     (ps)     (ps)
-   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
-   ``ysmt_partition``    Full           20,032    Not laid
-                                                  out
-   ``ysmt_rob``          2 rows         19,857    Not laid
-                                                  out
-   ``ysmt_rob_commit``   Full           2,985     451          389      98       467      38       0     40
-   ``ysmt_issue_queue``  IQ0, 8         20,353    Not laid
-                         entries                  out
-   ``ysmt_recovery``     Full           12,868    Not laid
-                                                  out
-   ``ysmt_replay``       Full           5,141     Not laid
-                                                  out
-   ``ysmt_checkpoint``   Full, 11       4,047     Not laid
-                         macros                   out
-   ``ysmt_wakeup``       Full           1,736     Not laid
-                                                  out
-   ====================  =============  ========  ===========  =======  =======  =======  =======  ====  ========
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
+   Unit                    Size              Cells     Area     WC       WC       BC       BC       DRC    Run time  Budgets   Result
+                                                       (um^2)   setup    hold     setup    hold            (min)
+                                                                (ps)     (ps)     (ps)     (ps)
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
+   ``ysmt_partition``      Full              19,378                                                                  Run F     Stopped three times in
+                                                                                                                               detailed routing by the kernel
+                                                                                                                               for lack of memory (peak 5.3
+                                                                                                                               GB)
+   ``ysmt_dispatch``       Full              9,334                                                                   Run F     Stopped in detailed routing by
+                                                                                                                               the kernel for lack of memory
+                                                                                                                               (6.1 GB)
+   ``ysmt_rob``            2 rows            19,857                                                                  Run F     Flat budgets: stopped in
+                                                                                                                               detailed routing for lack of
+                                                                                                                               memory (5.4 GB). Run F
+                                                                                                                               budgets: stopped in placement
+                                                                                                                               for time
+   ``ysmt_rob_commit``     Full              2,985     451      389      98       467      38       0      40        Run E     Pass
+   ``ysmt_issue_queue``    IQ0, 8 entries    20,353                                                                  Run F     Stopped in placement for time
+   ``ysmt_recovery``       Full              12,868                                                                  Flat      Flat budgets: stopped in
+                                                                                                                               detailed routing for lack of
+                                                                                                                               memory (4.8 GB)
+   ``ysmt_replay``         Full              5,141     670      357      60       618      25       0      86        Run F     Pass
+   ``ysmt_retire``         Full              5,441                                                                   Run F     Still in detailed routing when
+                                                                                                                               these results were written
+   ``ysmt_checkpoint``     Full, 11 macros   4,047                                                                   Run F     Still in detailed routing when
+                                                                                                                               these results were written
+   ``ysmt_wakeup``         Full              1,736     231      307      59       307      26       0      42        Run F     Pass
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
 
 The cell counts come from the synthesis step of the flow
 (``PNR_TARGET=synth PNR_UNIT=<unit> make pnr``), which maps with the flow's own
 ABC script and buffers, so they are higher than those of the engine run. The
-budgets come from engine run E. ``ysmt_rob_commit`` passed: every net routed,
-no router DRC violation and no negative slack at either corner, on three cores
-of a machine at a load of about 20 (peak memory 2.3 GB). The partition run was
-still in the flow when these results were written, and the other units of the
-table were not started. The other units
-(the map table, the free lists, the busy tables, rename, the other queues,
-retire, the issue stage, the registers and the thread choice of
-``ysmt_dispatch``) have not been synthesized by the flow.
+budgets of ``ysmt_rob_commit`` come from engine run E and those of the other
+rows from run F. A passing row has every net routed, no router DRC violation
+and no negative slack at either corner.
+
+The runs shared eight cores and 24 GB with an engine synthesis, a CI run and
+other builds. Detailed routing took 2 to 6 GB per unit, more than the cell
+count suggests for units with a large die (``ysmt_dispatch`` at a core use of
+7 %), and the kernel stopped the largest router whenever memory ran out. The
+reorder buffer and IQ0 were stopped by hand to leave memory to the other units.
+The recovery unit was placed and routed with the flat budgets of the flow check
+below, to be timed afterwards with the engine budgets (``PNR_RETIME=1``), and
+was stopped in detailed routing as well. The registers (8,091 cells), the issue
+stage (3,880), rename (28,310) and the busy table (``ysmt_busy_table``) were
+synthesized by the flow (``PNR_TARGET=synth``) but not laid out, and the map
+table, the free lists, IQ1, MQ and FQ were not started.
 
 Flow check with flat budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
