@@ -171,6 +171,8 @@ layout, the replay model, the verification plan and the design review table.
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); the other units were last run on an earlier design | `make synth-ysmt_rob_commit` |
 | Worst slack of the whole engine before placement, 640,768 cells (run F, before the age guard chose the oldest aged thread) | 0 ps or more | 34 ps (`fe_group_i` to the thread choice), 119 ps register to register (`MODE` register through the partition to the thread choice), no failing path | `make synth-engine` (run F) |
 | Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
+| Layout of `ysmt_wakeup` at full size (1,736 cells, 231 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 307 ps WC and 307 ps BC, hold 59 ps WC and 26 ps BC, 0 DRC, 42 min | `PNR_UNIT=ysmt_wakeup make pnr` |
+| Layout of `ysmt_replay` at full size (5,141 cells, 670 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 357 ps WC and 618 ps BC, hold 60 ps WC and 25 ps BC, 0 DRC, 86 min | `PNR_UNIT=ysmt_replay make pnr` |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
