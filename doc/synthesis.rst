@@ -597,7 +597,9 @@ the reports of the run folder and writes the table row to ``row.txt``.
 ``PNR_TARGET`` stops the flow at one of its targets (for example ``synth``)
 without the check. ``PNR_RETIME=1`` keeps a finished layout and repeats only its
 final report with the current budgets, which times a layout made with other
-budgets (the budgets it was made with are kept in ``layout_budget.sdc``). The run folder is kept, so a rerun starts at the first step
+budgets (the budgets it was made with are kept in ``layout_budget.sdc``). Its
+first run, on a copy of the ``ysmt_wakeup`` layout, had not ended when these
+results were written. The run folder is kept, so a rerun starts at the first step
 whose inputs changed. New budgets restart it at the check of the synthesized
 netlist, because the Yosys netlist does not depend on them.
 

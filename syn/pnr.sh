@@ -36,6 +36,16 @@ if [ ! -f "$budget" ]; then
 fi
 mkdir -p "$out"
 
+# Run the flow in the unit folder
+run_flow() {
+  (
+    cd "$out"
+    export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
+      NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" "$@"
+  ) >>"$out/flow.log" 2>&1
+}
+
 # Time a finished layout again with other budgets
 # PNR_RETIME=1 keeps the placement, clock tree and routing of the last run and only
 # repeats the final report, so a layout made with the flat budgets can be timed with
@@ -49,12 +59,7 @@ if [ "${PNR_RETIME:-0}" = 1 ]; then
   rm -f "$out/logs/asap7/$unit/base/6_report.log" "$out/reports/asap7/$unit/base/6_corners.rpt"
   echo "pnr: $unit: timing the layout again with the budgets of $instance"
   status=0
-  (
-    cd "$out"
-    export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
-    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
-      NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" finish
-  ) >>"$out/flow.log" 2>&1 || status=$?
+  run_flow finish || status=$?
   check=0
   python3 syn/pnr_check.py "$out" "$unit" || check=$?
   [ "$status" -eq 0 ] && [ "$check" -eq 0 ]
@@ -79,13 +84,8 @@ fi
 # Run the flow to the final report, or to PNR_TARGET
 echo "pnr: $unit: flow started $(date -u '+%H:%M:%S'), budgets of $instance, folder $out"
 status=0
-(
-  cd "$out"
-  export PNR_UNIT=$unit PNR_BUDGET_SDC=$out/budget.sdc
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out" \
-    NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" \
-    ${PNR_TARGET:-}
-) >>"$out/flow.log" 2>&1 || status=$?
+# shellcheck disable=SC2086
+run_flow ${PNR_TARGET:-} || status=$?
 echo "pnr: $unit: flow ended $(date -u '+%H:%M:%S') with status $status"
 [ -z "${PNR_TARGET:-}" ] || exit "$status"
 

@@ -88,7 +88,7 @@ known issue is a data corruption or a hang.
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units (`make synth-<unit>`) and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
-| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
 | `make gate-sim`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
