@@ -137,7 +137,7 @@ afterwards (last row).
 | `make coverage-unit` | 3,321 s | 19 of 20 parts passed, the age guard rule's proof reached its time limit |
 | `make coverage-report` | 6 s | failed on `share_static_aged`, passes with the report of main |
 | Whole run | 3,411 s | failed |
-| `make mutants`, on its own after the run | not finished when this was written | 13 of the 40 rows had run, all killed |
+| `make mutants`, on its own after the run | not finished when this was written | 17 of the 40 rows had run, all killed |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -266,7 +266,7 @@ are listed in `dv/tests/known_failures.list` and below.
   shared with layout runs and an engine synthesis (load average 30 to 45): its
   unit tests failed on the time limit of the age guard's proof, its coverage
   report on the cover-point rule that main has since changed, and its
-  `make mutants` did not start; run on its own, it had killed the 13 rows it
+  `make mutants` did not start; run on its own, it had killed the 17 rows it
   had run when this was written (see Build and test). The mutant rows were not
   moved after the age guard changed the dispatch and partition units, and the
   runner finds each row by its text.
