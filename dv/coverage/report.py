@@ -142,8 +142,7 @@ def main():
     # Check each cover point in its named test
     table = rows("dv/coverage/cover_points.txt", r"^(\w+)\s+(\w+)\s*(?:#.*)?$", "NAME TEST")
     named = dict(match.groups() for match in table)
-    known = {line.split()[0] for line in open("dv/tests/known_failures.list", encoding="utf-8")
-             if line.split() and not line.startswith("#")}
+    known = {match.group(1) for match in rows("dv/tests/known_failures.list", r"^(\w+)\s+\S.*$", "NAME REASON")}
     points = sorted({name for counts in runs.values() for name in counts} | set(named))
     out += ["Cover points of the testbench", "", f"{'Cover point':32} {'Count':>9} {'Tests':>6}  Named test (count)"]
     unmet, listed = [], []
