@@ -573,8 +573,6 @@ module ysmt_dispatch
   age_t [NumThreads-1:0] age_q;
   logic [NumThreads-1:0][NumThreads-1:0] older_d;
   logic [NumThreads-1:0][NumThreads-1:0] older_q;
-  logic [NumThreads-1:0][NumThreads-1:0] same_age_d;
-  logic [NumThreads-1:0][NumThreads-1:0] same_age_q;
 
   // Compare micro-ops in flight with the ROB minimum, the R1 group late
   always_comb begin
@@ -611,7 +609,6 @@ module ysmt_dispatch
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int other = 0; other < NumThreads; other++) begin
         older_d[thread][other] = age_d[thread] > age_d[other];
-        same_age_d[thread][other] = age_d[thread] == age_d[other];
       end
     end
   end
@@ -653,8 +650,9 @@ module ysmt_dispatch
         end else if (aged[thread] != aged[other]) begin
           prefer[thread][other] = aged[thread];
         end else if (aged[thread]) begin
+          // Equal ages, neither older than the other, go by the pointer
           prefer[thread][other] = older_q[thread][other] ||
-              (same_age_q[thread][other] && prefer[thread][other]);
+              (!older_q[other][thread] && prefer[thread][other]);
         end
       end
     end
@@ -691,7 +689,6 @@ module ysmt_dispatch
       age_q <= '0;
       aged_q <= '0;
       older_q <= '0;
-      same_age_q <= '0;
     end else begin
       sel_valid_q  <= eligible != '0;
       sel_thread_q <= choice;
@@ -712,7 +709,6 @@ module ysmt_dispatch
       age_q <= age_d;
       aged_q <= aged_d;
       older_q <= older_d;
-      same_age_q <= same_age_d;
     end
   end
 

@@ -101,15 +101,15 @@ Signal             Meaning
 ``aged``           ``aged_q & passed``, the thread has been passed over at the last
                    ``rename_age_i`` choices
 ``older_q``        ``age_d`` of one thread above that of another, for every pair
-``same_age_q``     ``age_d`` of two threads equal
 =================  ==========================================================================
 
 ``aged`` enters the preference matrix. An aged thread is preferred to one that
 is not, and of two aged threads the older is preferred, equal ages by the
 pointer, in both modes. The rest of the matrix is unchanged. Two threads that
 are both aged were both passed over at the previous choice, so their ages grew
-by one together and ``older_q`` and ``same_age_q``, compared a cycle earlier,
-still order them. Because ``aged`` and the order come from flops and the
+by one together and ``older_q``, compared a cycle earlier, still orders them.
+Two threads have equal ages when neither is older than the other, so equality
+needs no flops of its own. Because ``aged`` and the order come from flops and the
 registered choice, the change adds one AND-OR term behind the comparison of
 micro-ops in flight, and the 9-bit comparisons end in flops. ``under`` is the only new logic that waits for the R1 count, and it ends
 in the ``passable_q`` flop.
