@@ -278,6 +278,21 @@ module ysmt_dispatch
     end
   end
 
+  // Mark the admitted length, one bit per length from 0 to Width
+  logic [Width:0] admit_length;
+
+  always_comb begin
+    for (int length = 0; length <= Width; length++) begin
+      admit_length[length] = 1'b1;
+      if (length > 0) begin
+        admit_length[length] &= accept[length-1];
+      end
+      if (length < Width) begin
+        admit_length[length] &= !accept[length];
+      end
+    end
+  end
+
   // Count what the admitted prefix takes
   count_t take_int;
   count_t take_fp;
@@ -366,6 +381,43 @@ module ysmt_dispatch
         end
       end
       alu_order_d[position] = port_e'(alu);
+    end
+  end
+
+  // Find whether ALU1 leads either order after every length the R1 group can have
+  // The next micro-op's queue then waits only for a select by the admitted length, instead of
+  // the count and compares of the admitted ALU micro-ops.
+  localparam int unsigned Alu1 = int'(PortAlu1);
+
+  count_t [Width:0][NumAluPorts-1:0] prefix_alu;
+  logic [Width:0] alu1_first_after;
+  logic [Width:0] own_alu1_first_after;
+
+  always_comb begin
+    small_diff_t take_diff;
+    count_t [NumAluPorts-1:0] taken;
+    taken = '0;
+    prefix_alu[0] = '0;
+    for (int length = 1; length <= Width; length++) begin
+      for (int alu = 0; alu < NumAluPorts; alu++) begin
+        taken[alu] = taken[alu] + count_t'(port[length-1] == port_e'(alu));
+      end
+      prefix_alu[length] = taken;
+    end
+    for (int length = 0; length <= Width; length++) begin
+      alu1_first_after[length] = 1'b1;
+      for (int other = 0; other < NumAluPorts; other++) begin
+        take_diff = small_diff_t'(prefix_alu[length][other]) -
+            small_diff_t'(prefix_alu[length][Alu1]);
+        if (load_diff[Alu1][other] > take_diff || (load_diff[Alu1][other] == take_diff &&
+                                                   AluTieRank[other] < AluTieRank[Alu1])) begin
+          alu1_first_after[length] = 1'b0;
+        end
+      end
+      own_alu1_first_after[length] = own_order_q[r1_thread][0] == PortAlu1;
+      if (length > 0) begin
+        own_alu1_first_after[length] = own_order_q[r1_thread][alu_after[length-1]] == PortAlu1;
+      end
     end
   end
 
@@ -510,12 +562,28 @@ module ysmt_dispatch
   // Check each thread's next micro-op against next-cycle allowances
   thread_mask_t eligible;
 
+  // Select the leading ALU port of each thread by the admitted length
+  logic [NumThreads-1:0] alu1_first;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      alu1_first[thread] = |(admit_length & alu1_first_after);
+      if (mode_static_i) begin
+        alu1_first[thread] = own_order_q[thread][0] == PortAlu1;
+        if (r1_thread == ThreadW'(thread)) begin
+          alu1_first[thread] = |(admit_length & own_alu1_first_after);
+        end
+      end
+    end
+  end
+
+  // Fit the next micro-op to both ALU queues and select by the leading ALU port last
   always_comb begin
     fe_uop_t first;
     logic known;
-    port_e first_alu;
+    logic fits_iq0;
+    logic fits_iq1;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      first_alu = mode_static_i ? own_order_d[thread][0] : alu_order_d[0];
       first = fe_group_i[thread][0];
       known = 1'b1;
       if (r1_valid_o && r1_thread == ThreadW'(thread)) begin
@@ -526,11 +594,13 @@ module ysmt_dispatch
           end
         end
       end
+      fits_iq0 = known ? need_fits(uop_need(first, uop_port(first, PortAlu0)), room_d[thread]) :
+          need_fits(group_need, room_d[thread]);
+      fits_iq1 = known ? need_fits(uop_need(first, uop_port(first, PortAlu1)), room_d[thread]) :
+          need_fits(group_need, room_d[thread]);
       eligible[thread] = fe_valid_i[thread] && fe_count_i[thread] != '0 &&
           !thread_block_i[thread] && !flush_i[thread].valid && !serial_d[thread] &&
-          wait_d[thread] == '0 &&
-          (known ? need_fits(uop_need(first, uop_port(first, first_alu)), room_d[thread]) :
-          need_fits(group_need, room_d[thread]));
+          wait_d[thread] == '0 && (alu1_first[thread] ? fits_iq1 : fits_iq0);
     end
   end
 
@@ -613,7 +683,23 @@ module ysmt_dispatch
     end
   end
 
+  // Compare every difference with every length the R1 group can have
+  logic [NumThreads-1:0][NumThreads-1:0][Width:0] low_above;
+  logic [NumThreads-1:0][NumThreads-1:0][Width:0] low_equal;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int other = 0; other < NumThreads; other++) begin
+        for (int length = 0; length <= Width; length++) begin
+          low_above[thread][other][length] = diff_low[thread][other] > count_t'(length);
+          low_equal[thread][other][length] = diff_low[thread][other] == count_t'(length);
+        end
+      end
+    end
+  end
+
   // Add the R1 group as a small count, then choose the eligible thread with the fewest
+  // The R1 cases need no valid bit, because an empty group gives the result of the last case.
   logic [NumThreads-1:0][NumThreads-1:0] prefer;
   thread_mask_t winner;
   thread_t choice;
@@ -622,22 +708,26 @@ module ysmt_dispatch
     int unsigned distance[NumThreads];
     logic fewer;
     logic same;
+    logic above;
+    logic equal;
     for (int thread = 0; thread < NumThreads; thread++) begin
       distance[thread] = (ThreadW'(thread) >= rotate_q) ? thread - 32'(rotate_q) :
           thread + NumThreads - 32'(rotate_q);
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int other = 0; other < NumThreads; other++) begin
-        if (r1_valid_o && r1_thread == ThreadW'(thread)) begin
-          fewer = diff_over[thread][other] ||
-              (!diff_under[thread][other] && diff_low[thread][other] > accept_count);
-          same = !diff_over[thread][other] && !diff_under[thread][other] &&
-              diff_low[thread][other] == accept_count;
-        end else if (r1_valid_o && r1_thread == ThreadW'(other)) begin
-          fewer = diff_under[other][thread] ||
-              (!diff_over[other][thread] && diff_low[other][thread] < accept_count);
-          same = !diff_over[other][thread] && !diff_under[other][thread] &&
-              diff_low[other][thread] == accept_count;
+        above = 1'b0;
+        equal = 1'b0;
+        if (r1_thread == ThreadW'(thread)) begin
+          above = |(admit_length & low_above[thread][other]);
+          equal = |(admit_length & low_equal[thread][other]);
+          fewer = diff_over[thread][other] || (!diff_under[thread][other] && above);
+          same = !diff_over[thread][other] && !diff_under[thread][other] && equal;
+        end else if (r1_thread == ThreadW'(other)) begin
+          above = |(admit_length & low_above[other][thread]);
+          equal = |(admit_length & low_equal[other][thread]);
+          fewer = diff_under[other][thread] || (!diff_over[other][thread] && !above && !equal);
+          same = !diff_over[other][thread] && !diff_under[other][thread] && equal;
         end else begin
           fewer = !diff_under[thread][other] &&
               (diff_over[thread][other] || diff_low[thread][other] != '0);
