@@ -2,7 +2,10 @@
 
 module partition_env
   import ysmt_pkg::*;
-(
+#(
+    // Hold the mode and the shares from reset on, or let them change in every cycle
+    parameter bit SharesHeld = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -73,16 +76,18 @@ module partition_env
   assume_reset :
   assume property (@(posedge clk_i) rst_ni == !init_q);
 
-  // Keep the mode and the shares from reset on
+  // Keep the mode and the shares of the last cycle
   always_ff @(posedge clk_i) begin
     mode_static_q <= mode_static_i;
     shares_q <= shares_i;
   end
 
-  assume_mode_held :
-  assume property (@(posedge clk_i) init_q || mode_static_i == mode_static_q);
-  assume_shares_held :
-  assume property (@(posedge clk_i) init_q || shares_i == shares_q);
+  if (SharesHeld) begin : gen_held
+    assume_mode_held :
+    assume property (@(posedge clk_i) init_q || mode_static_i == mode_static_q);
+    assume_shares_held :
+    assume property (@(posedge clk_i) init_q || shares_i == shares_q);
+  end
 
   // Share register rules: minimum within cap, cap within pool, minimums within pool
   logic shares_legal;

@@ -31,22 +31,47 @@ module partition_minimum
 
   logic init;
 
-  partition_env env (
+  // Mode and shares change freely, within the share register rules
+  partition_env #(
+      .SharesHeld(1'b0)
+  ) env (
       .*,
       .init_o(init)
   );
 
+  // Pools that hold what every thread holds and the unmet minimums of the running threads
+  logic [Pools-1:0] covered;
+
+  for (genvar pool = 0; pool < Pools; pool++) begin : gen_covered
+    logic [PregW+3:0] kept;
+    always_comb begin
+      kept = '0;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        logic [PregW+1:0] minimum;
+        logic [PregW+1:0] occupancy;
+        minimum   = (PregW + 2)'(env.minimum[thread][pool]);
+        occupancy = env.occupancy[thread][pool];
+        kept += (PregW + 4)'((thread_state_i[thread] == ThreadRunning && occupancy < minimum) ?
+            minimum : occupancy);
+      end
+      covered[pool] = kept <= (PregW + 4)'(resource_pool(resource_e'(int'(ResIq0) + pool)));
+    end
+  end
+
   // Units a thread still needs to reach its minimum, as far as one group can take
   count_t [NumThreads-1:0][Pools-1:0] need_q;
   logic [NumThreads-1:0] running_q;
+  logic [Pools-1:0] covered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_q <= '0;
-      running_q <= '1;
+      running_q <= '0;
+      covered_q <= '0;
     end else begin
+      covered_q <= covered;
       for (int thread = 0; thread < NumThreads; thread++) begin
-        running_q[thread] <= running_q[thread] && thread_state_i[thread] == ThreadRunning;
+        running_q[thread] <= thread_state_i[thread] == ThreadRunning;
         for (int pool = 0; pool < Pools; pool++) begin
           logic [PregW+1:0] minimum;
           logic [PregW+1:0] occupancy;
@@ -64,27 +89,25 @@ module partition_minimum
     end
   end
 
-  // Helper invariant: the pool covers what every thread holds and the unmet minimums of the
-  // threads running since reset
-  for (genvar pool = 0; pool < Pools; pool++) begin : gen_kept
-    logic [PregW+3:0] kept;
-    always_comb begin
-      kept = '0;
-      for (int thread = 0; thread < NumThreads; thread++) begin
-        logic [PregW+1:0] minimum;
-        logic [PregW+1:0] occupancy;
-        minimum   = (PregW + 2)'(env.minimum[thread][pool]);
-        occupancy = env.occupancy[thread][pool];
-        kept += (PregW + 4)'((running_q[thread] && occupancy < minimum) ? minimum : occupancy);
-      end
+  // A covered pool stays covered until the minimums change or a thread starts running
+  logic limits_changed;
+  logic woken;
+
+  assign limits_changed = mode_static_i != env.mode_static_q || shares_i != env.shares_q;
+  always_comb begin
+    woken = 1'b0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      woken |= thread_state_i[thread] == ThreadRunning && !running_q[thread];
     end
-    helper_pool_kept :
-    assert property (@(posedge clk_i) init || kept <= (PregW + 4)'(resource_pool(
-        resource_e'(int'(ResIq0) + pool)
-    )));
   end
 
-  // A thread running since reset is allowed at least what it needs, whatever the others hold
+  for (genvar pool = 0; pool < Pools; pool++) begin : gen_kept
+    minimums_kept :
+    assert property (@(posedge clk_i)
+        init || !covered_q[pool] || limits_changed || woken || covered[pool]);
+  end
+
+  // A running thread is allowed at least what it needs of every covered pool
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
     count_t [Pools-1:0] allow;
     always_comb begin
@@ -97,7 +120,7 @@ module partition_minimum
     for (genvar pool = 0; pool < Pools; pool++) begin : gen_pool
       minimum_allowed :
       assert property (@(posedge clk_i)
-          init || !running_q[thread] || allow[pool] >= need_q[thread][pool]);
+          init || !running_q[thread] || !covered_q[pool] || allow[pool] >= need_q[thread][pool]);
     end
   end
 

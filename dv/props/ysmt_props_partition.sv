@@ -33,9 +33,11 @@ module ysmt_props_partition
   count_t [NumThreads-1:0][Pools-1:0] need;
   count_t [NumThreads-1:0][Pools-1:0] allow;
   logic [NumThreads-1:0] running_q;
-  logic settled_q;
   logic mode_static_q;
   thread_shares_t [NumThreads-1:0] shares_q;
+  logic [Pools-1:0] covered;
+  logic limits_changed;
+  logic woken;
 
   // Occupancy with the groups in R2 and R1
   always_comb begin
@@ -71,21 +73,52 @@ module ysmt_props_partition
     end
   end
 
-  // Track threads running since reset and shares unchanged since reset
+  // Pools that hold what every thread holds and the unmet minimums of the running threads
+  always_comb begin
+    for (int pool = 0; pool < Pools; pool++) begin
+      logic signed [WideW+2:0] kept;
+      kept = '0;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        logic signed [WideW-1:0] minimum;
+        minimum = WideW'(minimum_i[thread][FirstPool+pool]);
+        kept += (WideW + 3)'((thread_state_i[thread] == ThreadRunning &&
+                              occupancy[thread][pool] < minimum) ? minimum :
+                             occupancy[thread][pool]);
+      end
+      covered[pool] = kept <= (WideW + 3)'(resource_pool(resource_e'(FirstPool + pool)));
+    end
+  end
+
+  // Note the limits and the running threads of the last cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= '1;
-      settled_q <= 1'b0;
+      running_q <= '0;
       mode_static_q <= 1'b0;
       shares_q <= '0;
     end else begin
       for (int thread = 0; thread < NumThreads; thread++) begin
-        running_q[thread] <= running_q[thread] && thread_state_i[thread] == ThreadRunning;
+        running_q[thread] <= thread_state_i[thread] == ThreadRunning;
       end
       mode_static_q <= mode_static_i;
       shares_q <= shares_i;
-      settled_q <= !settled_q || (mode_static_i == mode_static_q && shares_i == shares_q);
     end
+  end
+
+  assign limits_changed = mode_static_i != mode_static_q || shares_i != shares_q;
+
+  always_comb begin
+    woken = 1'b0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      woken |= thread_state_i[thread] == ThreadRunning && !running_q[thread];
+    end
+  end
+
+  // A covered pool stays covered until the minimums change or a thread starts running
+  for (genvar pool = 0; pool < Pools; pool++) begin : gen_covered
+    MinimumsKept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        covered[pool] ##1 !limits_changed && !woken |-> covered[pool])
+    else $error("[%0t] pool %0d no longer covers the unmet minimums", $time, FirstPool + pool);
   end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
@@ -103,13 +136,13 @@ module ysmt_props_partition
       ))
       else $error("[%0t] thread %0d passed its cap_i of resource %0d", $time, thread, Resource);
 
-      // A thread running since reset is allowed its minimum_i, up to the free registers
+      // A running thread is allowed its minimum of a covered pool, up to the free registers
       if (Resource == int'(ResIntReg) || Resource == int'(ResFpReg)) begin : gen_register
         count_t free_next;
         assign free_next = (Resource == int'(ResIntReg)) ? int_free_next_i : fp_free_next_i;
         MinimumAllowed :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            settled_q && running_q[thread] && thread_state_i[thread] == ThreadRunning |=>
+            covered[pool] && thread_state_i[thread] == ThreadRunning |=>
             allow[thread][pool] >= ($past(
             need[thread][pool]
         ) < $past(
@@ -124,7 +157,7 @@ module ysmt_props_partition
       end else begin : gen_queue
         MinimumAllowed :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            settled_q && running_q[thread] && thread_state_i[thread] == ThreadRunning |=>
+            covered[pool] && thread_state_i[thread] == ThreadRunning |=>
             allow[thread][pool] >= $past(
             need[thread][pool]
         ))

@@ -95,7 +95,7 @@ module ysmt_tb_share
   bit                 group_needs              [  NumThreads] [NumResources + 1];
   bit                 deserved_prev            [  NumThreads];
   longint             longest_starve           [  NumThreads];
-  longint             lent_cycles              [  NumThreads];
+  longint             uncovered_cycles         [  NumThreads];
   bit                 throttled                [  NumThreads];
   longint             throttled_cycles         [  NumThreads];
   longint             miss_head_since          [  NumThreads];
@@ -563,6 +563,31 @@ module ysmt_tb_share
     return -1;
   endfunction
 
+  // Resource the next micro-op needs whose pool does not cover what every thread holds and the
+  // unmet minimums of the running threads, or -1
+  // Recent groups are added and the largest recent minimum is taken, so that a pool the engine
+  // may not cover yet is never checked.
+  function automatic int uncovered_resource(bit needs[NumResources + 1]);
+    for (int r = 0; r < NumResources; r++) begin
+      int kept;
+      if (!needs[r]) continue;
+      kept = 0;
+      for (int u = 0; u < NumThreads; u++) begin
+        int held;
+        int minimum;
+        held = int'(occupancy(u, r));
+        for (int h = 0; h < History; h++) held += int'(taken_history[u][h][r]);
+        minimum = minimum_history[u][r][0];
+        for (int h = 1; h < AgeLimitLag; h++) begin
+          if (minimum_history[u][r][h] > minimum) minimum = minimum_history[u][r][h];
+        end
+        kept += (status_i[u].state == ThreadRunning && held < minimum) ? minimum : held;
+      end
+      if (kept > int'(resource_pool(resource_e'(r)))) return r;
+    end
+    return -1;
+  endfunction
+
   // Thread control writes that wake a parked thread
   function automatic void take_wakes();
     int offset;
@@ -745,9 +770,10 @@ module ysmt_tb_share
           deserves = 0;
       end
 
-      // Room lent out while the thread was parked returns as the lenders drain
-      if (deserves && lent_resource(t) >= 0) begin
-        if (fe_accept_i[t] == 0) lent_cycles[t]++;
+      // A pool that does not cover the minimums, after a wake or a share or mode write, recovers
+      // as the threads drain
+      if (deserves && uncovered_resource(needs) >= 0) begin
+        if (fe_accept_i[t] == 0) uncovered_cycles[t]++;
         deserves = 0;
       end
       if (needs[NumResources] &&
@@ -1169,7 +1195,7 @@ module ysmt_tb_share
       longest_aged_limit[t] = 0;
       longest_run_after_write[t] = 0;
       aged_checked[t] = 0;
-      lent_cycles[t] = 0;
+      uncovered_cycles[t] = 0;
       throttled_cycles[t] = 0;
     end
     reset_registers();
@@ -1272,9 +1298,9 @@ module ysmt_tb_share
       end
       $display("SHARE thread %0d cycles above its cap in force:%s", t, line);
       $display(
-          "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for lent room, %0d cycles miss-throttled",
+          "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for an uncovered pool, %0d cycles miss-throttled",
           t, guard_cycles[t], longest_starve[t], starve_bound, lost_to_fewer[t], longest_wait[t],
-          lent_cycles[t], throttled_cycles[t]);
+          uncovered_cycles[t], throttled_cycles[t]);
       $display(
           "SHARE thread %0d age guard: %0d passes under its ROB minimum checked, longest run %0d (age limit %0d, bound %0d), longest run within 64 cycles after a limit write %0d",
           t, aged_checked[t], longest_aged_run[t], longest_aged_limit[t],
