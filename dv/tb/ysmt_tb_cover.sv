@@ -303,6 +303,8 @@ module ysmt_tb_cover
       ysmt_tb_top.u_share.age_write_aged > $past(ysmt_tb_top.u_share.age_write_aged));
   share_static_aged: cover property (@(posedge clk_i) disable iff (!rst_ni)
       ysmt_tb_top.u_share.static_aged > $past(ysmt_tb_top.u_share.static_aged));
+  static_drained_switch: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ysmt_tb_top.drained_switches > $past(ysmt_tb_top.drained_switches));
 
   function automatic logic redirect_kind_seen(redirect_kind_e kind);
     logic seen;

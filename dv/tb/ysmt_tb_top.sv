@@ -24,6 +24,7 @@ module ysmt_tb_top;
   localparam int unsigned ThreadStride = 32;
   localparam longint LentWaitLimit = 4000;
   localparam longint RegWriteWaitLimit = 5000;
+  localparam longint DrainedSwitchDeadline = 5000;
   localparam int unsigned RegWriteRunCap = 8;
   localparam logic [11:0] AddrConfig = 12'h004;
   localparam logic [11:0] AddrMode = 12'h008;
@@ -132,6 +133,14 @@ module ysmt_tb_top;
   string                                          share_reg_test;
   bit                                             share_first_access;
   longint                                         wake_when_lent;
+
+  // Static mode turned on with every thread parked and drained
+  longint                                         drained_switch_at;
+  longint                                         drained_switch_until;
+  bit                                             drained_switch_woken;
+  logic           [    NumThreads-1:0]            drained_switch_renamed;
+  longint                                         drained_switch_uncovered;
+  longint                                         drained_switches;
 
   // Register writes in mid-traffic
   string                                          reg_writes;
@@ -370,12 +379,18 @@ module ysmt_tb_top;
     if (!$value$plusargs("share_reg_test=%s", share_reg_test)) share_reg_test = "";
     share_first_access = $test$plusargs("share_first_access");
     if (!$value$plusargs("wake_when_lent=%d", wake_when_lent)) wake_when_lent = 0;
+    if (!$value$plusargs("static_drained_at=%d", drained_switch_at)) drained_switch_at = 0;
     if (!$value$plusargs("reg_writes=%s", reg_writes)) reg_writes = "";
     if (!$value$plusargs("reg_writes_from=%d", reg_writes_from)) reg_writes_from = 1000;
     if (!$value$plusargs("reg_write_gap=%d", reg_write_gap)) reg_write_gap = 32;
     if (!$value$plusargs("aged_lead=%d", aged_lead)) aged_lead = 2;
     reg_write_next = 0;
     reg_write_last = 0;
+    drained_switch_until = 0;
+    drained_switch_woken = 0;
+    drained_switch_renamed = '0;
+    drained_switch_uncovered = 0;
+    drained_switches = 0;
     reg_write_waiting = 0;
     replay_write = 0;
     if ($value$plusargs("replay_threshold=%d", replay_threshold)) replay_write = 1;
@@ -746,6 +761,8 @@ module ysmt_tb_top;
     if (start_pending) tb_fail($sformatf("thread %0d retired nothing after its start", control_thread));
     if (kill_check_until != 0) tb_fail("kill check still pending at the end");
     if (park_check_until != 0) tb_fail("park check still pending at the end");
+    if (drained_switch_at != 0 && drained_switches == 0)
+      tb_fail("no thread group after a switch to static mode with every thread drained");
     if (reg_write_next < reg_write_names.size())
       tb_fail($sformatf("%0d of %0d register writes not made before the programs ended",
                         reg_write_names.size() - reg_write_next, reg_write_names.size()));
@@ -818,6 +835,65 @@ module ysmt_tb_top;
         control_write(control_thread, OffsetCtrl, CtrlWake, "waking");
         wake_when_lent = 0;
       end
+    end
+  endtask
+
+  // Park every thread, turn static mode on once all are drained, then wake them
+  // From the wakes on, every pool must cover the unmet minimums, so that MinimumAllowed of the
+  // partition checker is checked in every cycle, from the first choice.
+  task automatic drained_switch_schedule();
+    logic [31:0] rdata;
+    logic error;
+    logic [NumResources-1:0] covered;
+    bit drained;
+    if (drained_switch_at == 0 || cycle < drained_switch_at) return;
+
+    // Park every thread once
+    if (drained_switch_until == 0) begin
+      for (int t = 0; t < NumThreads; t++) control_write(t, OffsetCtrl, CtrlPark, "parking");
+      drained_switch_until = cycle + DrainedSwitchDeadline;
+      return;
+    end
+
+    // Switch and wake once every thread is parked and empty
+    if (!drained_switch_woken) begin
+      drained = 1;
+      for (int t = 0; t < NumThreads; t++) begin
+        drained &= status[t].state == ThreadParked && thread_empty(t);
+      end
+      if (drained) begin
+        $display("[%0d] %s: every thread parked and drained, turning static mode on", cycle,
+                 test_name);
+        apb_access(1'b1, AddrMode, 32'h1, rdata, error);
+        if (error) tb_fail("MODE write answered with an error");
+        for (int t = 0; t < NumThreads; t++) control_write(t, OffsetCtrl, CtrlWake, "waking");
+        drained_switch_woken = 1;
+        drained_switch_renamed = '0;
+      end else if (cycle > drained_switch_until) begin
+        tb_fail($sformatf("threads not parked and drained %0d cycles after the parks",
+                          DrainedSwitchDeadline));
+        drained_switch_at = 0;
+      end
+      return;
+    end
+
+    // Check the premise of MinimumAllowed and note the first group of every thread
+    covered = '0;
+    covered[NumResources-1:int'(ResIq0)] =
+        u_engine.u_rename_dispatch.u_partition.u_props_partition.covered;
+    if (covered[NumResources-1:int'(ResIq0)] != '1) begin
+      if (drained_switch_uncovered == 0)
+        tb_fail($sformatf("pools %b do not cover the unmet minimums after the drained switch",
+                          covered[NumResources-1:int'(ResIq0)]));
+      drained_switch_uncovered++;
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (fe_accept[t] != 0) drained_switch_renamed[t] = 1'b1;
+    end
+    if (drained_switch_renamed == '1 && drained_switches == 0 && drained_switch_uncovered == 0) begin
+      drained_switches++;
+      $display("[%0d] %s: every thread renamed after the drained switch, minimums checked in every cycle",
+               cycle, test_name);
     end
   endtask
 
@@ -1119,6 +1195,7 @@ module ysmt_tb_top;
       control_threads();
       share_schedule();
       reg_write_schedule();
+      drained_switch_schedule();
       if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0 ||
                           share_errors != 0))
         end_test("errors");
