@@ -736,15 +736,30 @@ still keep four IQ0 entries filled.
 Minimum guarantee
 ~~~~~~~~~~~~~~~~~
 
+A pool covers its minimums when it can hold at once every unit that the
+threads hold and the unmet minimums of the running threads, that is, when the
+larger of ``occupancy(U,R)`` and ``minimum(U,R)`` summed over the running threads
+U, plus the occupancy of the other threads, is at most the pool. The allocation
+rule never admits a group that breaks this, so the pools cover their minimums
+from reset on. Three events can break it, because they raise the unmet
+minimums without freeing anything: a ``SHARE`` write that raises a minimum, a
+``MODE`` write, and a wake or start. A pool then covers its minimums again once
+the threads have drained enough of it, and the allocation rule keeps it so
+until the next such event. In static mode every pool covers its minimums once
+every thread is within its quarter, because the quarters of all threads fit in
+every pool. In dynamic mode that is not enough: when a thread whose minimum was
+lent out is woken, every thread can be within its cap while the pool does not
+cover its minimums.
+
 A running thread whose next micro-op fits under its minimum of every resource
-that the micro-op needs is never refused for lack of room, because the rule
-keeps the unmet minimums of all running threads free. Such a thread is eligible
-in every cycle in which it presents a group, unless a rename rule holds it: a
-recovery in progress, a serializing micro-op in flight, a full redirect log,
-its store-queue credits, the wait of up to three cycles after an allowance cut
-its group short, or, after it took its whole group, a resource of that group
-without room. A reorder buffer row freed in the cycle before R1 may still
-count as held.
+that the micro-op needs is never refused for lack of room while those pools
+cover their minimums, in both modes and after any write. Such a thread is
+eligible in every cycle in which it presents a group, unless a rename rule
+holds it: a recovery in progress, a serializing micro-op in flight, a full
+redirect log, its store-queue credits, the wait of up to three cycles after an
+allowance cut its group short, or, after it took its whole group, a resource of
+that group without room. A reorder buffer row freed in the cycle before R1 may
+still count as held.
 
 An eligible thread below its minimums is renamed within four cycles. In static
 mode the rotating pointer passes at most three other threads before it. In
@@ -913,9 +928,8 @@ A write of ``MODE`` changes the minimums and caps in force but frees nothing.
 A thread that holds more than a quarter of a pool when static mode is turned on
 takes no more of it and keeps what it holds until its micro-ops free it, and
 until then another thread can be refused part of its static minimum of that
-pool. The minimum guarantee holds again once every thread is within its
-quarter. Turn static mode on while the threads are parked or drained when the
-minimums must hold from the first cycle.
+pool (see "Minimum guarantee"). Turn static mode on while the threads are
+parked or drained when the minimums must hold from the first choice.
 
 ALU micro-ops are bound to ports by the thread's own rotation over ALU0, ALU1
 and ALU/BR, which advances by every ALU micro-op the thread dispatches. In

@@ -104,6 +104,35 @@ cut the worst slack from 806 ps to 788 ps and the slack of the worst input
 path to the rotating pointer from 920 ps to 788 ps. A loss of that size on the
 34 ps input path of run F would fail 3.125 ns.
 
+The thread choice was then changed to take the admitted length of the R1 group
+only as a select. Everything the choice needs of that length is computed for
+every length from 0 to 4 ahead: whether ALU1 leads the ALU order after it,
+which decides the queue of a thread's next ALU micro-op, and how each pair's
+difference of micro-ops in flight compares with it. The equal ages of the
+guard are derived from ``older_q`` instead of flops of their own. The choice is
+the same in every cycle. The table gives the unit runs before and after.
+
+.. table:: Thread choice of ``ysmt_dispatch``, ``make synth-ysmt_dispatch``, flat 625 ps budgets
+
+   ===============================================  ==============  ==============
+   Figure                                           Before          After
+   ===============================================  ==============  ==============
+   Worst input path to ``rotate_q``                 788 ps          1156 ps
+   Worst input path to ``sel_thread_q``             829 ps          1164 ps
+   Worst register path                              1204 ps         1575 ps
+   Worst slack of the unit                          788 ps          856 ps
+   Cells                                            5,440           5,616
+   Flops                                            233             230
+   ===============================================  ==============  ==============
+
+Every worst input path starts at ``fe_group_i``. After the change the worst
+slack of the unit is on the path from ``fe_group_i`` to ``r1_store_o``, whose
+logic did not change (799 ps before). These are unit runs with flat budgets,
+not the engine run. No engine run has measured either design, so the gain on
+the 34 ps input path of run F is not known. The mapping alone moves such paths
+by tens of picoseconds: dropping the equal-age flops alone, with no other
+change, gave 726 ps to ``rotate_q`` in the same unit run.
+
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
 so Yosys had well under one core. Run D had a lightly loaded machine, run E
 a machine at a load of 20 to 60, and run F one core of its own on a machine at a
@@ -410,7 +439,7 @@ run one unit with ``make synth-ysmt_dispatch``, which writes its report to
    Unit                  Cells    Worst slack (ps)  Critical path
    ====================  =======  ================  ==================================================
    ``ysmt_issue_queue``  59,782   676               ``poison_mask_i`` to ``select_o``, 1824 ps
-   ``ysmt_dispatch``     4,765    821               ``fe_group_i`` to ``r1_int_alloc_o``, 1679 ps
+   ``ysmt_dispatch``     5,616    856               ``fe_group_i`` to ``r1_store_o``, 1644 ps
    ``ysmt_free_list``    71,010   860               ``release_i`` to ``thread_regs_q``, 2231 ps
    ``ysmt_rob_commit``   1,831    4                 ``head_i`` to ``log_pop_o``, 2496 ps
    ``ysmt_recovery``     11,665   1042              ``cpl_branch_i`` to ``trunc_seq_o``, 1458 ps
@@ -422,7 +451,9 @@ more than on the unit itself. The free-list row was measured with
 ``make synth-ysmt_free_list`` after the allocation masks were changed to two
 group vectors (76,801 cells before). The recovery row was measured with
 ``make synth-ysmt_recovery`` after the commit cluster changes of the
-architecture chapter (11,177 cells and 314 ps of slack before).
+architecture chapter (11,177 cells and 314 ps of slack before). The dispatch
+row was measured with ``make synth-ysmt_dispatch`` after the change of the
+thread choice described with the engine runs.
 
 .. table:: Wakeup and select loop of IQ0
 

@@ -650,8 +650,11 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          not counted when a thread with no more micro-ops in flight at the
                          choice was renamed, or when no thread was renamed and such a thread
                          flushed, mispredicted or had taken its whole group in the cycle before.
-                         Cycles in which other threads still hold part of its minimum after a
-                         wake are counted apart and not checked. For four cycles after a write
+                         Cycles in which a pool that the micro-op needs does not cover its
+                         minimums (interface chapter, "Minimum guarantee") are counted apart and
+                         not checked. The pool is judged with the groups of the last five cycles
+                         added and the largest minimum of the last four cycles. For four cycles
+                         after a write
                          of ``SHARE`` or ``MODE`` every minimum is the smaller of the old and the
                          new value, and a cycle lost to a thread with no more micro-ops in flight
                          is not counted until static mode has held for four cycles. After a
@@ -737,6 +740,12 @@ The block counts these cover points, and a test that names one in
                                    limit. ``NAME:V+N`` is written N cycles after the write
                                    before it instead. The test fails when an item waits
                                    5,000 cycles or is not written before the programs end
+   ``+static_drained_at=N``        From cycle N, park every thread, write ``MODE`` with 1
+                                   once every thread is parked and its status counts are
+                                   zero, then wake every thread. From the wakes on every
+                                   queue and register pool must cover its minimums in
+                                   every cycle, and the test fails unless every thread
+                                   is renamed after the wakes
    ``+share_trace``                Print every counted cycle of the minimum check and
                                    every cycle in which the ROB head from the retire
                                    port lies more than two groups behind
@@ -826,6 +835,12 @@ The block counts these cover points, and a test that names one in
    ``age_guard_static_switch_shares``   The same with ROB and integer minimums of 128 and 83 for thread 1,
                                         so that thread 1 stays under its minimums while it waits and its
                                         runs of passes are counted
+   ``age_guard_static_switch_drained``  The same threads and shares. From cycle 1,500 every thread is
+                                        parked, static mode is turned on once all are drained, and every
+                                        thread is woken. Every pool must cover its minimums from the wakes
+                                        on, so that ``MinimumAllowed`` is checked in every cycle from the
+                                        first choice, and every thread must be renamed after the wakes. It
+                                        must reach ``static_drained_switch``
    ===================================  ==================================================================
 
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the
@@ -1424,10 +1439,13 @@ part of these proofs.
                              and R2, never passes its cap, and the threads
                              together never pass the pool, in every queue and
                              register pool
-   ``partition_minimum``     A thread that has run since reset is allowed in     83 s        ``MinimumAllowed``
-                             every cycle at least what it lacks of its minimum
-                             (at most four units), whatever the other threads
-                             hold
+   ``partition_minimum``     A running thread is allowed in every cycle at       39 s        ``MinimumAllowed``,
+                             least what it lacks of its minimum (at most four                ``MinimumsKept``
+                             units) of every pool that covers its minimums, and
+                             a pool that covers them keeps doing so until the
+                             mode, a share or the running threads change. The
+                             mode, the shares and the thread states may change
+                             in every cycle
    ========================  ==================================================  ==========  ========================
 
 The time column gives the process time that SymbiYosys reports for each
@@ -1435,7 +1453,11 @@ proof, which is the CPU time of Yosys and the solver (``make formal``, 158 s
 for the five proofs). It was measured at a load average of about 40 on eight
 cores, where the proofs took seven to eleven minutes of wall-clock time each.
 On such a load ``partition_minimum`` took longer than 300 s, which is why the
-runner's default limit is 1,200 s.
+runner's default limit is 1,200 s. ``partition_minimum`` was timed again after
+it took the rule of the minimum guarantee, with
+``scripts/formal.sh partition_minimum partition_cap`` at a load average of
+about 12 (100 s of wall-clock time, and 13 s of process time for
+``partition_cap``).
 
 The progress bound is two cycles in the two-thread build. A selected
 micro-op is presented in the next cycle, so a thread's oldest ready micro-op
@@ -1453,9 +1475,7 @@ thread and no pair of two threads, the free count matches the valid entries,
 a valid entry is issued exactly when it was presented once, a thread or
 oldest entry passed over holds the select pointer in the next cycle (true
 with two threads), the issue register holds the poison of the entry it came
-from, the R2 stage holds zero counts when it is empty, and the pool covers
-what every thread holds plus the unmet minimums of the threads running since
-reset.
+from, and the R2 stage holds zero counts when it is empty.
 
 The twins are concurrent assertions in the checkers ``ysmt_props_issue_queue``,
 ``ysmt_props_select``, ``ysmt_props_cone`` and ``ysmt_props_partition`` of
@@ -1464,9 +1484,13 @@ into every issue queue, every select block and the schedule cluster, and the
 partition checker carries its own bind, so they run in every top-level test. They check all entries of the full-size queues
 instead of one watched micro-op. ``CapHeld`` allows for share writes and the
 miss throttle: occupancy above a cap that held for a cycle must not grow.
-``MinimumAllowed`` applies while the shares have not changed since reset and
-the thread has run since reset, and for the register pools it is bounded by
-the free registers that the free list offers.
+``MinimumAllowed`` applies to a running thread in every cycle in which the pool
+covers its minimums (interface chapter, "Minimum guarantee"), in both modes
+and across share and mode writes, wakes and starts, and for the register pools
+it is bounded by the free registers that the free list offers.
+``MinimumsKept`` checks that a pool that covers its minimums keeps doing so
+until a share or mode write or a thread that starts running, so that a group
+admitted past the allocation rule cannot leave ``MinimumAllowed`` unchecked.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,6 +79,17 @@ is kept in one preference matrix. In static mode (``mode_static_i``) the matrix
 holds the pointer order alone, so the choice is round-robin among the eligible
 threads, and eligibility depends only on the thread's own allowances.
 
+The admitted length of the R1 group is known late in the cycle, after the
+allowance compares, and the eligibility of every thread and the preference
+matrix both depend on it. The unit therefore works out for every length from
+0 to ``Width`` whether ALU1 leads the ALU order after a group of that length
+(the shared order in dynamic mode, the R1 thread's own order in static mode),
+which decides whether a thread's next ALU micro-op needs IQ0 or IQ1, and how
+the difference of micro-ops in flight of every pair compares with the length.
+The admitted length, one bit per length in ``admit_length``, then only selects
+among these. The next micro-op of each thread is fitted to both ALU queues,
+and the leading port selects between the two results.
+
 Age guard
 ---------
 
