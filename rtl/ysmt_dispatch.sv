@@ -722,12 +722,12 @@ module ysmt_dispatch
           above = |(admit_length & low_above[thread][other]);
           equal = |(admit_length & low_equal[thread][other]);
           fewer = diff_over[thread][other] || (!diff_under[thread][other] && above);
-          same = !diff_over[thread][other] && !diff_under[thread][other] && equal;
+          same  = !diff_over[thread][other] && !diff_under[thread][other] && equal;
         end else if (r1_thread == ThreadW'(other)) begin
           above = |(admit_length & low_above[other][thread]);
           equal = |(admit_length & low_equal[other][thread]);
           fewer = diff_under[other][thread] || (!diff_over[other][thread] && !above && !equal);
-          same = !diff_over[other][thread] && !diff_under[other][thread] && equal;
+          same  = !diff_over[other][thread] && !diff_under[other][thread] && equal;
         end else begin
           fewer = !diff_under[thread][other] &&
               (diff_over[thread][other] || diff_low[thread][other] != '0);
