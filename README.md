@@ -168,7 +168,7 @@ layout, the replay model, the verification plan and the design review table.
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
-| Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); the other units were last run on an earlier design | `make synth-ysmt_rob_commit` |
+| Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
 | Worst slack of the whole engine before placement, 640,768 cells (run F, before the age guard chose the oldest aged thread) | 0 ps or more | 34 ps (`fe_group_i` to the thread choice), 119 ps register to register (`MODE` register through the partition to the thread choice), no failing path | `make synth-engine` (run F) |
 | Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
 | Layout of `ysmt_wakeup` at full size (1,736 cells, 231 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 307 ps WC and 307 ps BC, hold 59 ps WC and 26 ps BC, 0 DRC, 42 min | `PNR_UNIT=ysmt_wakeup make pnr` |
@@ -206,7 +206,10 @@ are listed in `dv/tests/known_failures.list` and below.
   synthesis with flat budgets (`make synth-ysmt_dispatch`) the change cut the
   slack of the dispatch unit's worst input path to the rotating pointer from
   920 ps to 788 ps. A loss of that size on run F's 34 ps input path would
-  fail 3.125 ns before placement.
+  fail 3.125 ns before placement. The thread choice now takes the admitted
+  length of the R1 group only as a select, which brought that unit path to
+  1156 ps in the same unit run (doc/synthesis.rst). No engine run has
+  measured it.
 - The age guard's choice of the oldest aged thread came after run F, so the
   unit budgets of the layouts and the netlist of the gate-level checks are
   those of the guard that chose the first aged thread at the pointer and
