@@ -35,7 +35,7 @@ module ysmt_props_partition
   logic [NumThreads-1:0] running_q;
   logic mode_static_q;
   thread_shares_t [NumThreads-1:0] shares_q;
-  logic [Pools-1:0] covered;
+  logic [NumResources-1:0] covered;
   logic limits_changed;
   logic woken;
 
@@ -75,17 +75,21 @@ module ysmt_props_partition
 
   // Pools that hold what every thread holds and the unmet minimums of the running threads
   always_comb begin
-    for (int pool = 0; pool < Pools; pool++) begin
+    for (int resource = 0; resource < NumResources; resource++) begin
       logic signed [WideW+2:0] kept;
       kept = '0;
       for (int thread = 0; thread < NumThreads; thread++) begin
+        logic signed [WideW-1:0] held;
         logic signed [WideW-1:0] minimum;
-        minimum = WideW'(minimum_i[thread][FirstPool+pool]);
-        kept += (WideW + 3)'((thread_state_i[thread] == ThreadRunning &&
-                              occupancy[thread][pool] < minimum) ? minimum :
-                             occupancy[thread][pool]);
+        held = held_i[thread][resource];
+        if (r1_valid_i && r1_thread_i == thread_t'(thread)) begin
+          held += WideW'(r1_take_i[resource]);
+        end
+        minimum = WideW'(minimum_i[thread][resource]);
+        kept += (WideW + 3)'((thread_state_i[thread] == ThreadRunning && held < minimum) ?
+                             minimum : held);
       end
-      covered[pool] = kept <= (WideW + 3)'(resource_pool(resource_e'(FirstPool + pool)));
+      covered[resource] = kept <= (WideW + 3)'(resource_pool(resource_e'(resource)));
     end
   end
 
@@ -114,11 +118,11 @@ module ysmt_props_partition
   end
 
   // A covered pool stays covered until the minimums change or a thread starts running
-  for (genvar pool = 0; pool < Pools; pool++) begin : gen_covered
+  for (genvar resource = 0; resource < NumResources; resource++) begin : gen_covered
     MinimumsKept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        covered[pool] ##1 !limits_changed && !woken |-> covered[pool])
-    else $error("[%0t] pool %0d no longer covers the unmet minimums", $time, FirstPool + pool);
+        covered[resource] ##1 !limits_changed && !woken |-> covered[resource])
+    else $error("[%0t] pool %0d no longer covers the unmet minimums", $time, resource);
   end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
@@ -142,7 +146,7 @@ module ysmt_props_partition
         assign free_next = (Resource == int'(ResIntReg)) ? int_free_next_i : fp_free_next_i;
         MinimumAllowed :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            covered[pool] && thread_state_i[thread] == ThreadRunning |=>
+            covered[Resource] && thread_state_i[thread] == ThreadRunning |=>
             allow[thread][pool] >= ($past(
             need[thread][pool]
         ) < $past(
@@ -157,7 +161,7 @@ module ysmt_props_partition
       end else begin : gen_queue
         MinimumAllowed :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-            covered[pool] && thread_state_i[thread] == ThreadRunning |=>
+            covered[Resource] && thread_state_i[thread] == ThreadRunning |=>
             allow[thread][pool] >= $past(
             need[thread][pool]
         ))

@@ -36,6 +36,7 @@ module ysmt_tb_share
 );
 
   localparam int unsigned History = StatusLag + 3;
+  localparam int unsigned CoverLag = 3;
   localparam int unsigned Settle = StatusLag + 4;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
@@ -96,6 +97,7 @@ module ysmt_tb_share
   bit                 deserved_prev            [  NumThreads];
   longint             longest_starve           [  NumThreads];
   longint             uncovered_cycles         [  NumThreads];
+  bit                 covered_history          [    CoverLag] [    NumResources];
   bit                 throttled                [  NumThreads];
   longint             throttled_cycles         [  NumThreads];
   longint             miss_head_since          [  NumThreads];
@@ -387,6 +389,9 @@ module ysmt_tb_share
   endfunction
 
   function automatic void reset_threads();
+    for (int h = 0; h < CoverLag; h++) begin
+      for (int r = 0; r < NumResources; r++) covered_history[h][r] = 1;
+    end
     for (int t = 0; t < NumThreads; t++) begin
       starved[t] = 0;
       starve_failed[t] = 0;
@@ -563,27 +568,24 @@ module ysmt_tb_share
     return -1;
   endfunction
 
-  // Resource the next micro-op needs whose pool does not cover what every thread holds and the
-  // unmet minimums of the running threads, or -1
-  // Recent groups are added and the largest recent minimum is taken, so that a pool the engine
-  // may not cover yet is never checked.
+  // Note which pools of the engine cover their minimums, from its partition checker
+  // Its MinimumsKept assertion keeps a covered pool covered until a share or mode write or a wake.
+  function automatic void take_coverage();
+    for (int h = CoverLag - 1; h > 0; h--) covered_history[h] = covered_history[h-1];
+    for (int r = 0; r < NumResources; r++) begin
+      covered_history[0][r] =
+          ysmt_tb_top.u_engine.u_rename_dispatch.u_partition.u_props_partition.covered[r];
+    end
+  endfunction
+
+  // Resource the next micro-op needs whose pool did not cover its minimums in one of the last
+  // cycles, or -1
   function automatic int uncovered_resource(bit needs[NumResources + 1]);
     for (int r = 0; r < NumResources; r++) begin
-      int kept;
       if (!needs[r]) continue;
-      kept = 0;
-      for (int u = 0; u < NumThreads; u++) begin
-        int held;
-        int minimum;
-        held = int'(occupancy(u, r));
-        for (int h = 0; h < History; h++) held += int'(taken_history[u][h][r]);
-        minimum = minimum_history[u][r][0];
-        for (int h = 1; h < AgeLimitLag; h++) begin
-          if (minimum_history[u][r][h] > minimum) minimum = minimum_history[u][r][h];
-        end
-        kept += (status_i[u].state == ThreadRunning && held < minimum) ? minimum : held;
+      for (int h = 0; h < CoverLag; h++) begin
+        if (!covered_history[h][r]) return r;
       end
-      if (kept > int'(resource_pool(resource_e'(r)))) return r;
     end
     return -1;
   endfunction
@@ -1217,6 +1219,7 @@ module ysmt_tb_share
       check_caps();
       take_serial();
       take_limit_history();
+      take_coverage();
       check_minimums();
       count_double_flush();
       take_accepts();

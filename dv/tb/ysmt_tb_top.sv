@@ -878,13 +878,11 @@ module ysmt_tb_top;
     end
 
     // Check the premise of MinimumAllowed and note the first group of every thread
-    covered = '0;
-    covered[NumResources-1:int'(ResIq0)] =
-        u_engine.u_rename_dispatch.u_partition.u_props_partition.covered;
-    if (covered[NumResources-1:int'(ResIq0)] != '1) begin
+    covered = u_engine.u_rename_dispatch.u_partition.u_props_partition.covered;
+    if (covered != '1) begin
       if (drained_switch_uncovered == 0)
         tb_fail($sformatf("pools %b do not cover the unmet minimums after the drained switch",
-                          covered[NumResources-1:int'(ResIq0)]));
+                          covered));
       drained_switch_uncovered++;
     end
     for (int t = 0; t < NumThreads; t++) begin
