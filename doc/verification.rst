@@ -650,13 +650,12 @@ entries that ``rob_count`` still holds until the walk-back has passed them.
                          not counted when a thread with no more micro-ops in flight at the
                          choice was renamed, or when no thread was renamed and such a thread
                          flushed, mispredicted or had taken its whole group in the cycle before.
-                         Cycles in which a pool that the micro-op needs does not cover its
-                         minimums (interface chapter, "Minimum guarantee") are counted apart and
-                         not checked. The pool is judged with the groups of the last five cycles
-                         added and the largest minimum of the last four cycles. For four cycles
-                         after a write
-                         of ``SHARE`` or ``MODE`` every minimum is the smaller of the old and the
-                         new value, and a cycle lost to a thread with no more micro-ops in flight
+                         Cycles in which a pool that the micro-op needs has not covered its
+                         minimums (interface chapter, "Minimum guarantee") in each of the last
+                         three cycles are counted apart and not checked. The block takes this
+                         from ``covered`` of the partition checker. For four cycles after a
+                         write of ``SHARE`` or ``MODE`` every minimum is the smaller of the old
+                         and the new value, and a cycle lost to a thread with no more micro-ops in flight
                          is not counted until static mode has held for four cycles. After a
                          write that turns static mode on, the bound is three cycles higher until
                          every thread has been renamed, has presented no group, has flushed or
@@ -1488,9 +1487,10 @@ miss throttle: occupancy above a cap that held for a cycle must not grow.
 covers its minimums (interface chapter, "Minimum guarantee"), in both modes
 and across share and mode writes, wakes and starts, and for the register pools
 it is bounded by the free registers that the free list offers.
-``MinimumsKept`` checks that a pool that covers its minimums keeps doing so
-until a share or mode write or a thread that starts running, so that a group
-admitted past the allocation rule cannot leave ``MinimumAllowed`` unchecked.
+``MinimumsKept`` checks, for the reorder buffer as well, that a pool that
+covers its minimums keeps doing so until a share or mode write or a thread
+that starts running, so that a group admitted past the allocation rule cannot
+leave ``MinimumAllowed`` and the share block's minimum check unchecked.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
