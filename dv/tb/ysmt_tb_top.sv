@@ -839,12 +839,9 @@ module ysmt_tb_top;
   endtask
 
   // Park every thread, turn static mode on once all are drained, then wake them
-  // From the wakes on, every pool must cover the unmet minimums, so that MinimumAllowed of the
-  // partition checker is checked in every cycle, from the first choice.
   task automatic drained_switch_schedule();
     logic [31:0] rdata;
     logic error;
-    logic [NumResources-1:0] covered;
     bit drained;
     if (drained_switch_at == 0 || cycle < drained_switch_at) return;
 
@@ -864,36 +861,43 @@ module ysmt_tb_top;
       if (drained) begin
         $display("[%0d] %s: every thread parked and drained, turning static mode on", cycle,
                  test_name);
+        drained_switch_woken   = 1;
+        drained_switch_renamed = '0;
         apb_access(1'b1, AddrMode, 32'h1, rdata, error);
         if (error) tb_fail("MODE write answered with an error");
         for (int t = 0; t < NumThreads; t++) control_write(t, OffsetCtrl, CtrlWake, "waking");
-        drained_switch_woken = 1;
-        drained_switch_renamed = '0;
       end else if (cycle > drained_switch_until) begin
         tb_fail($sformatf("threads not parked and drained %0d cycles after the parks",
                           DrainedSwitchDeadline));
         drained_switch_at = 0;
       end
-      return;
-    end
-
-    // Check the premise of MinimumAllowed and note the first group of every thread
-    covered = u_engine.u_rename_dispatch.u_partition.u_props_partition.covered;
-    if (covered != '1) begin
-      if (drained_switch_uncovered == 0)
-        tb_fail($sformatf("pools %b do not cover the unmet minimums after the drained switch",
-                          covered));
-      drained_switch_uncovered++;
-    end
-    for (int t = 0; t < NumThreads; t++) begin
-      if (fe_accept[t] != 0) drained_switch_renamed[t] = 1'b1;
-    end
-    if (drained_switch_renamed == '1 && drained_switches == 0 && drained_switch_uncovered == 0) begin
-      drained_switches++;
-      $display("[%0d] %s: every thread renamed after the drained switch, minimums checked in every cycle",
-               cycle, test_name);
     end
   endtask
+
+  // Check the covered pools from the drained switch on
+  // Every pool must cover its minimums in every cycle from the MODE write on, so that the
+  // partition checker checks the minimum of every running thread from the first choice.
+  always @(negedge clk) begin
+    logic [NumResources-1:0] covered;
+    if (rst_n && drained_switch_woken) begin
+      covered = u_engine.u_rename_dispatch.u_partition.u_props_partition.covered;
+      if (covered != '1) begin
+        if (drained_switch_uncovered == 0)
+          tb_fail($sformatf("pools %b do not cover the unmet minimums after the drained switch",
+                            covered));
+        drained_switch_uncovered++;
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        if (fe_accept[t] != 0) drained_switch_renamed[t] = 1'b1;
+      end
+      if (drained_switch_renamed == '1 && drained_switches == 0 &&
+          drained_switch_uncovered == 0) begin
+        drained_switches++;
+        $display("[%0d] %s: every thread renamed after the drained switch, minimums checked in every cycle",
+                 cycle, test_name);
+      end
+    end
+  end
 
   // Read the list NAME:VALUE,... of +reg_writes
   // NAME is age (RENAME_AGE) or mode (MODE). An item waits for a thread passed over under its ROB
