@@ -1783,6 +1783,10 @@ beside the failure of its test.
    ``share_above_lowered_cap``,
    ``share_age_write_aged``,
    ``share_static_aged``
+   ``static_drained_switch``                 Every thread renamed after static mode was turned on
+                                             with every thread parked and drained, with every pool
+                                             covering its minimums in every cycle from the
+                                             ``MODE`` write on
    ========================================  ====================================================
 
 Coverage figures
@@ -1876,6 +1880,9 @@ reachability, and no test was added for them.
    ``share_lent_wake``                             1      1  ``share_lent_wake``                      1
    ``share_miss_throttle``                     92953     27  ``fairness_missing_dynamic``         19665
    ========================================  =======  =====  ==================================  ======
+
+``static_drained_switch`` came after that run and has no count in it. Its named
+test reaches it in a plain run of ``dv/scripts/run_top.sh``.
 
 In the last run every cover point but ``share_static_aged`` was reached by its
 named test. That point is reached only by ``age_guard_static_switch_shares``,
