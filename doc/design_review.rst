@@ -300,8 +300,9 @@ breaks the static bound and the counted bound at a limit of 2.
      - ``age_guard_static_switch`` and ``age_guard_static_switch_shares``,
        which turn static mode on while a thread nears the age limit and back to dynamic mode 200 cycles later, under
        limits of 4 and 1, and must reach the cover point ``static_aged`` under
-       the limit of 4. Both are known failures (see the verification
-       chapter). The
+       the limit of 4. ``age_guard_static_switch`` does not reach it and is a
+       known failure (see the verification chapter), and
+       ``age_guard_static_switch_shares`` reaches it. The
        share block checks the age guard's bound across every switch, and the
        static bound of the minimum check three cycles higher until every
        thread aged before the switch can have been chosen

@@ -1886,7 +1886,8 @@ test reaches it in a plain run of ``dv/scripts/run_top.sh``.
 
 In the last run every cover point but ``share_static_aged`` was reached by its
 named test. That point is reached only by ``age_guard_static_switch_shares``,
-which then stops on a property, and its named test
+which then stopped on a property (it passes since ``MinimumAllowed`` took the
+rule of the minimum guarantee), and its named test
 ``age_guard_static_switch`` is a listed known failure. The two that were missing at
 first are reached by ``data_loops_cpl_in_flush``, in which the execution model
 presents the completions of micro-ops that the flush of the same cycle kills
