@@ -747,9 +747,9 @@ minimums without freeing anything: a ``SHARE`` write that raises a minimum, a
 the threads have drained enough of it, and the allocation rule keeps it so
 until the next such event. In static mode every pool covers its minimums once
 every thread is within its quarter, because the quarters of all threads fit in
-every pool. In dynamic mode that is not enough: when a thread whose minimum was
-lent out is woken, every thread can be within its cap while the pool does not
-cover its minimums.
+every pool. In dynamic mode that is not enough: after a write that raises a
+minimum, or when a thread whose minimum was lent out is woken, every thread can
+be within its cap while the pool does not cover its minimums.
 
 A running thread whose next micro-op fits under its minimum of every resource
 that the micro-op needs is never refused for lack of room while those pools
