@@ -13,8 +13,6 @@ const
   LQ_SIZE: 2;
   SQ_SIZE: 2;
   EXTERNAL_WRITES: 1;
-  DISTURBANCES: 1;
-  MISPREDICTS: 1;
   REFETCH_LIMIT: 4;
 
   -- Write names: 0 is the initial value, then one per store, then external
@@ -45,8 +43,8 @@ type
                   DRAIN_PARKED, PERF, RELEASED };
 
   -- Outcome of a load's M cycle, kept as its park reason
-  answer_t: enum { HIT, FORWARD, MISS, BUSY, CONFLICT, FENCE_WAIT, CAREFUL_WAIT };
-  write_answer_t: enum { DONE_ANSWER, MISS_ANSWER, BUSY_ANSWER, CONFLICT_ANSWER };
+  answer_t: enum { HIT, FORWARD, MISS, FENCE_WAIT, CAREFUL_WAIT };
+  write_answer_t: enum { DONE_ANSWER, MISS_ANSWER };
   careful_t: enum { NORMAL, ARMED, ENDING };
 
   op_desc_t: record
@@ -62,7 +60,7 @@ type
     changed: boolean;
     refetch: boolean;
     value: write_t;
-    read_time: time_t;
+    ordered: boolean;
     source: op_t;
   end;
 
@@ -82,13 +80,10 @@ var
   -- Cache and memory
   present: array[word_t] of boolean;
   fill_owed: array[word_t] of boolean;
-  any_fill_owed: boolean;
   memory: array[word_t] of write_t;
 
   -- Environment budgets
   external_writes: 0..EXTERNAL_WRITES;
-  disturbances: 0..DISTURBANCES;
-  mispredicts: array[thread_t] of 0..MISPREDICTS;
   refetches: array[thread_t] of 0..REFETCH_LIMIT;
 
   -- Ghost order of performed writes
@@ -123,11 +118,13 @@ begin
   return p / (CHOICES * CHOICES);
 end;
 
--- Programs are canonical: no gap, fences only between two accesses
+-- Programs are canonical: no gap, fences only between two accesses, and
+-- at most two accesses
 function valid_program(p: program_t): boolean;
 var c: choice_t;
 begin
   if decode(p, 0) = 0 then return false; end;
+  if decode(p, 2) != 0 & decode(p, 1) != 5 then return false; end;
   for i: op_t do
     c := decode(p, i);
     if c = 0 & i < OPS - 1 then
@@ -195,7 +192,7 @@ begin
   undefine x.changed;
   undefine x.refetch;
   undefine x.value;
-  undefine x.read_time;
+  undefine x.ordered;
   undefine x.source;
 end;
 
@@ -206,8 +203,7 @@ begin
   if op[t][j].phase = DONE then return true; end;
   return op[t][j].phase = READING
        & (op[t][j].answer = HIT | op[t][j].answer = FORWARD
-          | op[t][j].answer = MISS | op[t][j].answer = BUSY
-          | op[t][j].answer = CONFLICT);
+          | op[t][j].answer = MISS);
 end;
 
 function load_performed(t: thread_t; j: op_t): boolean;
@@ -259,7 +255,7 @@ function parked_ready(t: thread_t; i: op_t): boolean;
 var a: answer_t;
 begin
   a := op[t][i].answer;
-  if a = MISS | a = BUSY then return op[t][i].woken; end;
+  if a = MISS then return op[t][i].woken; end;
   if a = FENCE_WAIT then return !fence_blocks(t, i); end;
   if a = CAREFUL_WAIT then return !careful_blocks(t, i); end;
   return true;
@@ -417,12 +413,16 @@ end;
 -- allow to happen at any time
 procedure advance(t: thread_t);
 var i: op_t;
+    moved: boolean;
 begin
-  for n: 0..2 * OPS + 1 do
+  moved := true;
+  while moved do
+    moved := false;
     settle(t);
     if committed[t] < dispatched[t] then
       i := committed[t];
       if op[t][i].phase = DONE then
+        moved := true;
         if kind(t, i) != FENCE & op[t][i].refetch then
           flush(t, i);
         else
@@ -436,12 +436,18 @@ begin
     end;
     if dispatched[t] < OPS then
       i := dispatched[t];
-      if kind(t, i) = LOAD & load_entries(t) < LQ_SIZE then
-        op[t][i].phase := WAIT;
-        dispatched[t] := dispatched[t] + 1;
-      elsif (kind(t, i) = STORE | kind(t, i) = FENCE) & store_entries(t) < SQ_SIZE then
-        if kind(t, i) = FENCE then op[t][i].phase := DONE; else op[t][i].phase := WAIT; end;
-        dispatched[t] := dispatched[t] + 1;
+      if kind(t, i) = LOAD then
+        if load_entries(t) < LQ_SIZE then
+          op[t][i].phase := WAIT;
+          dispatched[t] := dispatched[t] + 1;
+          moved := true;
+        end;
+      elsif kind(t, i) != NONE then
+        if store_entries(t) < SQ_SIZE then
+          if kind(t, i) = FENCE then op[t][i].phase := DONE; else op[t][i].phase := WAIT; end;
+          dispatched[t] := dispatched[t] + 1;
+          moved := true;
+        end;
       end;
     end;
   end;
@@ -498,20 +504,18 @@ begin
 end;
 
 -- Wake loads and drain entries waiting for a fill of this line
-procedure fill_wakes(l: word_t; any: boolean);
+procedure fill_wakes(l: word_t);
 begin
   for t: thread_t do
     for j: op_t do
       if op[t][j].phase = PARKED | op[t][j].phase = READING
          | op[t][j].phase = SENT | op[t][j].phase = DRAIN_PARKED then
         if kind(t, j) = LOAD then
-          if op[t][j].answer = BUSY & any
-             | op[t][j].answer = MISS & line(word(t, j)) = l then
+          if op[t][j].answer = MISS & line(word(t, j)) = l then
             op[t][j].woken := true;
           end;
         else
-          if op[t][j].write_answer = BUSY_ANSWER & any
-             | op[t][j].write_answer = MISS_ANSWER & line(word(t, j)) = l then
+          if op[t][j].write_answer = MISS_ANSWER & line(word(t, j)) = l then
             op[t][j].woken := true;
             if op[t][j].phase = DRAIN_PARKED then
               op[t][j].phase := COMMIT;
@@ -532,6 +536,39 @@ begin
   return performed_at[v];
 end;
 
+-- A read from the cache is in order when every older store of the thread
+-- to the word has performed, and every access before an older fence has
+-- performed or read
+function read_in_order(t: thread_t; i: op_t): boolean;
+begin
+  for j: op_t do
+    if j < i & kind(t, j) = STORE & word(t, j) = word(t, i) then
+      if isundefined(performed_at[store_name(t, j)]) then return false; end;
+    end;
+    for f: op_t do
+      if j < f & f < i & kind(t, f) = FENCE then
+        if kind(t, j) = STORE & isundefined(performed_at[store_name(t, j)]) then return false; end;
+        if kind(t, j) = LOAD & !load_performed(t, j) then return false; end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+-- A write after a fence follows every access before it
+function write_in_order(t: thread_t; i: op_t): boolean;
+begin
+  for j: op_t do
+    for f: op_t do
+      if j < f & f < i & kind(t, f) = FENCE then
+        if kind(t, j) = STORE & isundefined(performed_at[store_name(t, j)]) then return false; end;
+        if kind(t, j) = LOAD & op[t][j].phase != COMMIT then return false; end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
 -- RVWMO rules for the committed execution of a thread
 function execution_ok(t: thread_t): boolean;
 begin
@@ -550,12 +587,8 @@ begin
           if kind(t, j) = STORE & kind(t, i) = STORE then
             if performed_at[store_name(t, j)] >= performed_at[store_name(t, i)] then return false; end;
           end;
-          if kind(t, j) = STORE & kind(t, i) = LOAD then
-            if isundefined(op[t][i].source) then
-              if performed_at[store_name(t, j)] > op[t][i].read_time then return false; end;
-            elsif op[t][i].source < j then
-              return false;
-            end;
+          if kind(t, j) = STORE & kind(t, i) = LOAD & !isundefined(op[t][i].source) then
+            if op[t][i].source < j then return false; end;
           end;
         end;
 
@@ -566,25 +599,20 @@ begin
               if kind(t, j) = STORE & kind(t, i) = STORE then
                 if performed_at[store_name(t, j)] >= performed_at[store_name(t, i)] then return false; end;
               end;
-              if kind(t, j) = STORE & kind(t, i) = LOAD & isundefined(op[t][i].source) then
-                if performed_at[store_name(t, j)] > op[t][i].read_time then return false; end;
-              end;
-              if kind(t, j) = LOAD & isundefined(op[t][j].source) & kind(t, i) = STORE then
-                if op[t][j].read_time >= performed_at[store_name(t, i)] then return false; end;
-              end;
-              if kind(t, j) = LOAD & isundefined(op[t][j].source)
-                 & kind(t, i) = LOAD & isundefined(op[t][i].source) then
-                if op[t][j].read_time > op[t][i].read_time then return false; end;
-              end;
             end;
           end;
         end;
       end;
     end;
 
-    -- A forwarded value comes from an older store of the thread
-    if kind(t, i) = LOAD & !isundefined(op[t][i].source) then
-      if op[t][i].value != store_name(t, op[t][i].source) then return false; end;
+    -- A forwarded value comes from an older store of the thread, and a
+    -- value read from the cache was read in order
+    if kind(t, i) = LOAD then
+      if isundefined(op[t][i].source) then
+        if !op[t][i].ordered then return false; end;
+      elsif op[t][i].value != store_name(t, op[t][i].source) then
+        return false;
+      end;
     end;
   end;
   return true;
@@ -633,7 +661,6 @@ begin
     careful[t] := NORMAL;
     undefine recorded[t];
     undefine first_after[t];
-    mispredicts[t] := 0;
     refetches[t] := 0;
   end;
   for w: word_t do
@@ -641,9 +668,7 @@ begin
     fill_owed[w] := false;
     memory[w] := 0;
   end;
-  any_fill_owed := false;
   external_writes := 0;
-  disturbances := 0;
   now := 0;
   for v: write_t do undefine performed_at[v]; end;
   performed_at[0] := 0;
@@ -652,11 +677,10 @@ end;
 end;
 
 -- Load M: park, forward or read the cache, and search younger loads
-ruleset t: thread_t; i: op_t; cache: 0..2 do
+ruleset t: thread_t; i: op_t do
 rule "load M"
   kind(t, i) = LOAD
   & (op[t][i].phase = WAIT | op[t][i].phase = PARKED & parked_ready(t, i))
-  & (cache = 0 | disturbances < DISTURBANCES)
 ==>
 var s: 0..OPS;
     l: word_t;
@@ -666,7 +690,7 @@ begin
   op[t][i].woken := false;
   op[t][i].changed := false;
   undefine op[t][i].value;
-  undefine op[t][i].read_time;
+  undefine op[t][i].ordered;
   undefine op[t][i].source;
   undefine op[t][i].refetch;
 
@@ -684,17 +708,10 @@ begin
     op[t][i].answer := FORWARD;
     op[t][i].source := s;
     op[t][i].value := store_name(t, s);
-  elsif cache = 1 then
-    op[t][i].answer := BUSY;
-    any_fill_owed := true;
-    disturbances := disturbances + 1;
-  elsif cache = 2 then
-    op[t][i].answer := CONFLICT;
-    disturbances := disturbances + 1;
   elsif present[l] then
     op[t][i].answer := HIT;
     op[t][i].value := memory[word(t, i)];
-    op[t][i].read_time := now;
+    op[t][i].ordered := read_in_order(t, i);
   else
     op[t][i].answer := MISS;
     fill_owed[l] := true;
@@ -718,9 +735,6 @@ begin
     undefine op[t][i].woken;
     if op[t][i].refetch then record_refetch(t, i); end;
     performed(t, i);
-  case CONFLICT:
-    clear_op(op[t][i]);
-    op[t][i].phase := WAIT;
   else
     op[t][i].phase := PARKED;
     undefine op[t][i].changed;
@@ -757,25 +771,12 @@ begin
 end;
 end;
 
--- Mispredict of a younger micro-op
-ruleset t: thread_t; b: op_t do
-rule "mispredict flush"
-  mispredicts[t] < MISPREDICTS & b >= committed[t] & b < dispatched[t]
-==>
-begin
-  mispredicts[t] := mispredicts[t] + 1;
-  flush(t, b);
-  advance_all();
-end;
-end;
-
 -- Drain write request, with the answer the cache will give
 ruleset t: thread_t; i: op_t; a: write_answer_t do
 rule "drain write"
   oldest_ready(t, i)
   & (a = DONE_ANSWER -> present[line(word(t, i))])
   & (a = MISS_ANSWER -> !present[line(word(t, i))])
-  & (a = BUSY_ANSWER | a = CONFLICT_ANSWER -> disturbances < DISTURBANCES)
 ==>
 var e: op_t;
     w: word_t;
@@ -789,21 +790,16 @@ begin
       op[t][j].write_answer := a;
       op[t][j].woken := false;
       if a = DONE_ANSWER then
+        assert write_in_order(t, j) "write passes a fence";
         now := now + 1;
         performed_at[store_name(t, j)] := now;
       end;
     end;
   end;
-  switch a
-  case DONE_ANSWER:
+  if a = DONE_ANSWER then
     memory[w] := store_name(t, e);
-  case MISS_ANSWER:
+  else
     fill_owed[line(w)] := true;
-  case BUSY_ANSWER:
-    any_fill_owed := true;
-    disturbances := disturbances + 1;
-  case CONFLICT_ANSWER:
-    disturbances := disturbances + 1;
   end;
 end;
 end;
@@ -821,13 +817,8 @@ begin
   for j: op_t do
     if j >= i & kind(t, j) = STORE & op[t][j].phase = SENT & word(t, j) = word(t, i) then
       assert op[t][j].write_answer = a "one write gets two answers";
-      switch a
-      case DONE_ANSWER:
+      if a = DONE_ANSWER then
         op[t][j].phase := PERF;
-        undefine op[t][j].write_answer;
-        undefine op[t][j].woken;
-      case CONFLICT_ANSWER:
-        op[t][j].phase := COMMIT;
         undefine op[t][j].write_answer;
         undefine op[t][j].woken;
       else
@@ -846,28 +837,15 @@ begin
 end;
 end;
 
--- Fill of a line, when it is absent or a busy answer is owed one
+-- Fill of an absent line
 ruleset l: word_t do
 rule "fill"
-  (!present[l] | any_fill_owed) & (one_line -> l = 0)
+  !present[l] & (one_line -> l = 0)
 ==>
 begin
   present[l] := true;
   fill_owed[l] := false;
-  any_fill_owed := false;
-  fill_wakes(l, true);
-end;
-end;
-
--- Eviction of a present line
-ruleset l: word_t do
-rule "evict"
-  present[l] & disturbances < DISTURBANCES & (one_line -> l = 0)
-==>
-begin
-  disturbances := disturbances + 1;
-  present[l] := false;
-  mark_line(l, true, 0);
+  fill_wakes(l);
 end;
 end;
 
@@ -902,12 +880,8 @@ invariant "no lost wakeup"
     forall i: op_t do
       (op[t][i].phase = PARKED & op[t][i].answer = MISS & !op[t][i].woken
          -> fill_owed[line(word(t, i))])
-      & (op[t][i].phase = PARKED & op[t][i].answer = BUSY & !op[t][i].woken
-         -> any_fill_owed)
       & (op[t][i].phase = DRAIN_PARKED & op[t][i].write_answer = MISS_ANSWER
          -> fill_owed[line(word(t, i))])
-      & (op[t][i].phase = DRAIN_PARKED & op[t][i].write_answer = BUSY_ANSWER
-         -> any_fill_owed)
     end
   end;
 

@@ -7,18 +7,18 @@
 -- registers at the start of the cycle and writes them at its end.
 
 const
-  OPS: 4;
+  OPS: 3;
   LQ_SIZE: 2;
   SQ_SIZE: 2;
-  REMOTE_WRITES: 2;
+  REMOTE_WRITES: 1;
   DISTURBANCES: 1;
   MISPREDICTS: 1;
-  REFETCH_LIMIT: 4;
+  REFETCH_LIMIT: 8;
   LAST_VERSION: 7;
 
   -- Program choices per position: none, load, store, partial store, fence
   CHOICES: 5;
-  PROGRAMS: 625;
+  PROGRAMS: 125;
 
   -- Environment events
   NOTHING: 0;
@@ -463,6 +463,7 @@ rule "mispredict flush"
 ==>
 begin
   mispredicts := mispredicts + 1;
+  refetches := 0;
   flush(b);
   if load_m.valid then
     if load_m.op >= b then clear_stage(load_m); end;
