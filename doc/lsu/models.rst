@@ -29,14 +29,16 @@ Results
    =====================  ==========  ============  ========
    Model                  States      Rules fired   Run time
    =====================  ==========  ============  ========
-   ``ysmt_lsu_order``     3,892,200   13,149,506    182 s
-   ``ysmt_lsu_pipeline``  435,694     1,888,895     22 s
+   ``ysmt_lsu_order``     3,892,200   13,149,506    215 s
+   ``ysmt_lsu_pipeline``  458,368     1,985,350     32 s
    =====================  ==========  ============  ========
 
 Both models pass. The times are those reported by the verifiers on a
 shared machine under heavy load (a load average near 20 on eight cores), so
-they vary from run to run. The ordering model is the one to watch against
-the limit.
+they vary from run to run. In the same run the engine's replay pipeline
+model took 297 s and the whole target about ten minutes with generation and
+compilation. The ordering model and the replay pipeline model are the ones
+to watch against the limit.
 
 Ordering model
 --------------
@@ -169,8 +171,10 @@ boundary can come between two cycles.
                                  yet performed, and a drain entry parked on a miss or busy
                                  answer has its fill owed. Fence and careful reasons are
                                  conditions, and a state where they never clear is a deadlock
-   No load refetched for ever    Bounded progress: at most eight refetch reports between two
-   (L1, L5)                      mispredicts
+   No load refetched for ever    Assertion: a micro-op that runs again after its own refetch
+   (L1, L5)                      flush is never reported with refetch again, unless a
+                                 mispredict has killed it since. Bounded progress: at most
+                                 eight refetch reports between two mispredicts
    No deadlock                   rumur's stuttering mode: a state whose every successor is
                                  itself is a deadlock, and a finished program toggles a bit
    No lost entry or credit       Invariant, as in the ordering model
@@ -253,8 +257,31 @@ no counterexample needed, at their boundaries.
    the same cycle, and one cycle after. Expected: the load forwards in the
    first case, and in the second and third it reads the cache and the store
    completes with refetch. Test ``lsu_order_store_load_meet``.
-#. **Careful mode and a younger mispredict** (L5). A store reports refetch,
-   a mispredict younger than the store flushes, then the refetch flush comes.
-   Expected: ``careful_o`` stays high across the first flush and falls only
-   after the store's search in its execution after the refetch flush.
-   Test ``lsu_order_careful_mispredict``.
+
+The pipeline model was also run on copies with two fixes of the design
+review taken out, to check that it finds the faults they fix. Both runs
+failed, and each trace becomes a directed test.
+
+#. **Careful load marked reading** (L1). Copy in which a load that parks in M
+   keeps its reading mark. Program ``L, S, L`` in careful mode after a
+   refetch of the store. The younger load is in M in the store's A cycle and
+   parks for careful mode, and the store's search in the next cycle finds it
+   and reports refetch again. Seen: the store is refetched again after its own
+   refetch flush, for ever. Expected with the fix: the store completes
+   without refetch, the load executes after it and forwards.
+   Test ``lsu_order_careful_park``: after a refetch of the store, present the
+   younger load one cycle before the store, in every round. Expected: one
+   refetch report, then the thread completes.
+#. **Careful mode ended by a younger flush** (L5). Copy in which any flush
+   during careful mode moves the end marker. Program ``S, L, S``. The load
+   reads before the older store's address is known, the store reports
+   refetch and the refetch flush comes. Before the store executes again, a
+   mispredict kills only the last store. Seen: the end marker moved to the
+   last store, careful mode ended when it completed, the load ran ahead of
+   the first store again and the first store was refetched again. Expected
+   with the fix: ``careful_o`` stays high across the mispredict and falls
+   only when the first store completes its search, and the store is not
+   refetched again.
+   Test ``lsu_order_careful_mispredict``: the same order, and a second
+   variant with the mispredict between the refetch report and the refetch
+   flush.

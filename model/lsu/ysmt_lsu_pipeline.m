@@ -1,7 +1,7 @@
 -- LSU load and store pipelines, cycle by cycle
 
--- One thread runs a program of up to four loads, stores and fences on one
--- word, with two load-queue and two store-queue entries. Another thread's
+-- One thread runs a program of up to three loads, stores and fences on
+-- one word, with two load-queue and two store-queue entries. Another thread's
 -- drain writes, evictions, external writes and fills come as one
 -- environment event per cycle. Each rule is one clock: it reads the
 -- registers at the start of the cycle and writes them at its end.
@@ -106,8 +106,10 @@ var
   -- Toggled once the program has finished, which is not a deadlock
   rest: boolean;
 
-  -- Ghost: the thread's own stores in memory, newest version read
+  -- Ghost: the thread's own stores in memory, newest version read, and the
+  -- micro-op dispatched again after its own refetch flush
   in_memory: array[op_t] of boolean;
+  protected: array[op_t] of boolean;
   last_version: version_t;
 
 function decode(p: program_t; i: op_t): choice_t;
@@ -325,6 +327,7 @@ begin
     end;
     clear_op(op[i]);
     in_memory[i] := false;
+    protected[i] := false;
   end;
   if !valid_program(p) then program[0] := LOAD; end;
   dispatched := 0;
@@ -355,6 +358,7 @@ end;
 
 procedure record_refetch(i: op_t);
 begin
+  assert !protected[i] "refetched micro-op refetched again after its flush";
   assert refetches < REFETCH_LIMIT "refetch repeats without progress";
   refetches := refetches + 1;
   if careful = ARMED then
@@ -426,22 +430,6 @@ begin
   return op[committed].phase = DONE;
 end;
 
-function first_waiting_load(): slot_t;
-begin
-  for j: op_t do
-    if is_load(j) & op[j].phase = WAIT then return j; end;
-  end;
-  return OPS;
-end;
-
-function first_waiting_store(): slot_t;
-begin
-  for j: op_t do
-    if is_store(j) & op[j].phase = WAIT then return j; end;
-  end;
-  return OPS;
-end;
-
 function event_allowed(ev: event_t): boolean;
 begin
   switch ev
@@ -465,6 +453,9 @@ begin
   mispredicts := mispredicts + 1;
   refetches := 0;
   flush(b);
+  for j: op_t do
+    if j >= b then protected[j] := false; end;
+  end;
   if load_m.valid then
     if load_m.op >= b then clear_stage(load_m); end;
   end;
@@ -795,6 +786,7 @@ begin
         end;
       end;
       op[h].phase := COMMIT;
+      protected[h] := false;
       undefine op[h].refetch;
       undefine op[h].changed;
       undefine op[h].stale;
@@ -836,6 +828,9 @@ begin
   -- Flush: killed micro-ops leave the queues and the pipelines
   if kill_from < OPS then
     flush(kill_from);
+    for j: op_t do
+      protected[j] := j = kill_from;
+    end;
     if next_load_m.valid then
       if next_load_m.op >= kill_from then clear_stage(next_load_m); end;
     end;
