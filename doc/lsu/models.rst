@@ -258,9 +258,16 @@ no counterexample needed, at their boundaries.
    first case, and in the second and third it reads the cache and the store
    completes with refetch. Test ``lsu_order_store_load_meet``.
 
-The pipeline model was also run on copies with two fixes of the design
-review taken out, to check that it finds the faults they fix. Both runs
+The pipeline model was also run on copies with three fixes of the design
+review taken out, to check that it finds the faults they fix. All three runs
 failed, and each trace becomes a directed test.
+
+#. **Fence passing in the load's M cycle** (L2). Copy in which the fence and
+   careful reasons are cleared by events that wake only loads already parked.
+   Program ``L, fence, L``. The younger load is in M in the cycle the fence
+   passes, parks in W, and nothing wakes it. Seen: deadlock. Expected with
+   the fix: the load executes again from the cycle after it parks.
+   Test ``lsu_order_condition_in_m`` (above) covers it.
 
 #. **Careful load marked reading** (L1). Copy in which a load that parks in M
    keeps its reading mark. Program ``L, S, L`` in careful mode after a
