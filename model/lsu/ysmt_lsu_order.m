@@ -1,7 +1,7 @@
 -- LSU ordering protocol
 
--- Two threads run programs of up to three loads, stores and fences on two
--- words, beside an external writer. A micro-op is named by its thread and
+-- Two threads run programs of one or two loads and stores on two words,
+-- with a fence between them or not, beside an external writer. A micro-op is named by its thread and
 -- its position in the program, and a flush at position b kills b and every
 -- later position, which the core then dispatches again as new micro-ops.
 -- Every access covers a whole word.
@@ -37,7 +37,7 @@ type
 
   -- Micro-op phases. A load goes WAIT, READING, DONE, COMMIT with PARKED
   -- between executions. A store goes WAIT, DONE (address known), COMMIT,
-  -- SENT, PERF, RELEASED with DRAIN_PARKED after a miss or busy write. A
+  -- SENT, PERF, RELEASED with DRAIN_PARKED after a miss answer. A
   -- fence goes DONE, COMMIT, PERF (passed), RELEASED.
   phase_t: enum { IDLE, WAIT, PARKED, READING, DONE, COMMIT, SENT,
                   DRAIN_PARKED, PERF, RELEASED };
