@@ -253,9 +253,9 @@ no counterexample needed, at their boundaries.
    younger load parks (status miss) and executes again from the next cycle
    on, without any other event. Test ``lsu_order_condition_in_m``.
 #. **Store address in the load's M cycle**. Program ``S, L`` with the store
-   presented one cycle before the load (store M in the load's M cycle), in
-   the same cycle, and one cycle after. Expected: the load forwards in the
-   first case, and in the second and third it reads the cache and the store
+   presented one cycle before the load, in the same cycle, and one cycle
+   after (store A in the load's M cycle). Expected: the load forwards in the
+   first two cases, and in the third it reads the cache and the store
    completes with refetch. Test ``lsu_order_store_load_meet``.
 
 The pipeline model was also run on copies with three fixes of the design

@@ -129,7 +129,8 @@ micro-op a second time. When the LSU reports a refetch on a micro-op of
 thread T, T enters careful mode and the LSU records the micro-op. While T is
 careful, a load of T parks in M until every older store of T has its address
 (written by the end of the previous cycle) and every older load of T has
-performed. This is also a condition evaluated every cycle.
+completed, with its data or with an exception. This is also a condition
+evaluated every cycle.
 
 Careful mode has three states per thread, shown on ``careful_o`` as high in
 both careful states.
@@ -142,19 +143,21 @@ both careful states.
    Normal     Refetch reported on micro-op R         Armed, recording R
    Armed      Refetch reported on a micro-op older   Armed, recording the older micro-op
               than the recorded one
-   Armed      Flush that kills the recorded          Ending, with the first load or store at or
-              micro-op                               after the flush boundary as end marker, or
-                                                     Normal when there is none
-   Ending     Flush that kills the end marker        Ending, with the first load or store after
-                                                     the new boundary as end marker, or Normal
+   Armed      Flush that kills the recorded          Ending, with the first load or store
+              micro-op                               dispatched after the flush as end marker
+   Ending     Flush that kills the end marker        Ending, with the first load or store
+                                                     dispatched after that flush as end marker
    Ending     Refetch reported                       Armed, recording that micro-op
-   Ending     End marker performed (a load returns   Normal
-              its data, a store finishes its
-              search)
+   Ending     End marker completed without refetch  Normal
+              (a load returns its data, a store
+              finishes its search, or either
+              completes with an exception)
    =========  =====================================  ===========================================
 
 A flush that kills neither the recorded micro-op nor the end marker leaves
-the state as it is. A completion in a flush cycle for a micro-op that the
+the state as it is. The block cannot know at a flush whether a load or store
+will follow it, so careful mode stays on until the next one the thread
+dispatches has completed. A completion in a flush cycle for a micro-op that the
 flush kills records nothing.
 
 The refetched micro-op is the first one dispatched after the refetch flush,
