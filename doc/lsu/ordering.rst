@@ -148,9 +148,9 @@ both careful states.
    Ending     Flush that kills the end marker        Ending, with the first load or store
                                                      dispatched after that flush as end marker
    Ending     Refetch reported                       Armed, recording that micro-op
-   Ending     End marker completed without refetch  Normal
-              (a load returns its data, a store
-              finishes its search, or either
+   Ending     End marker completed without           Normal
+              refetch (a load returns its data, a
+              store finishes its search, or either
               completes with an exception)
    =========  =====================================  ===========================================
 
