@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/lsu/ysmt_lsu_pkg.sv
+rtl/lsu/ysmt_lsu.sv
