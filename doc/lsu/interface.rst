@@ -1,0 +1,848 @@
+Load-store unit interface
+=========================
+
+The load-store unit (``ysmt_lsu``) executes the loads, stores and fences of a
+four-thread RV64 core out of order and keeps the memory accesses of every
+thread within the RVWMO memory model. Each thread has its own load queue and
+store queue of 16 entries. A load runs through a three-cycle pipeline and takes
+its data from the cache or from an older store of its own thread. A store
+writes the cache only after it has committed. The core and the L1 data cache
+are outside the block.
+
+The block has one clock (``clk_i``, 320 MHz) and one active-low asynchronous
+reset (``rst_ni``). Every port is sampled or driven on the rising edge of
+``clk_i``. The types named below are packed structs and enums of the package
+``ysmt_lsu_pkg``, which does not import the engine's package, and the field
+tables give them in declaration order, most significant field first.
+Addresses are 56-bit physical byte addresses. The block has no address
+translation, no device (non-cacheable) accesses and no atomic operations.
+
+Cycle names
+-----------
+
+You will see these names in the timing rules.
+
+========  ====================================================================
+Name      Meaning
+========  ====================================================================
+D         The cycle in which a micro-op is dispatched. Its entry is allocated
+          at the end of D
+A         The first cycle of the load or store pipeline: the cycle in which
+          a load or store is presented on its port, or in which a parked load
+          is taken from its entry
+M         A+1. The cache read and the searches of the queues
+W         A+2. The cache answer, the load status and the completions
+C         The cycle in which a micro-op is committed
+F         The cycle in which a flush is presented
+Q         The cycle in which a write request is presented to the cache. Its
+          answer comes in Q+1
+========  ====================================================================
+
+State written at the end of a cycle is seen by every search and decision from
+the next cycle on. A rule that says "at the start of cycle t" refers to that
+state, and "an event in t" takes effect from t+1 unless the rule says
+otherwise.
+
+Parameters
+----------
+
+``MemBase`` and ``MemLimit`` are parameters of ``ysmt_lsu``. The others are
+constants of the package.
+
+======================  ================  ================================================
+Parameter               Value             Meaning
+======================  ================  ================================================
+``MemBase``             0x0_8000_0000     First byte of the memory range
+``MemLimit``            0x1_0000_0000     First byte past the memory range
+``NumThreads``          4                 Hardware threads
+``LqEntries``           16                Load-queue entries per thread
+``SqEntries``           16                Store-queue entries per thread (stores and
+                                          fences)
+``DispatchWidth``       4                 Memory micro-ops per dispatch
+``CommitWidth``         4                 Loads, and stores and fences, per commit
+``SeqW``                9                 Sequence number width
+``LqIdxW``, ``SqIdxW``  5                 Queue index width (4-bit entry, wrap bit)
+``RobIdxW``             8                 Reorder buffer index, echoed in completions
+``PregW``               8                 Destination physical register of a load
+``PaddrW``              56                Physical address width
+``LineBytes``           64                Cache line size
+``SlotWait``            8                 Cycles of a slot request rule
+======================  ================  ================================================
+
+``MemBase`` and ``MemLimit`` must be multiples of 8, with ``MemBase`` below
+``MemLimit`` and ``MemLimit`` at most 2\ :sup:`56`.
+
+Identity and order
+------------------
+
+A micro-op is named by its thread and its sequence number (``seq``), the
+engine's count of the thread's micro-ops in program order, modulo 512. Age is
+defined only inside a thread. Micro-op a is older than micro-op b of the same
+thread when ``(b - a) mod 512`` lies between 1 and 255. Nothing in the block
+compares the age of micro-ops of different threads.
+
+Two indices, which the core assigns at dispatch, order the memory micro-ops of
+a thread:
+
+* ``lq_idx`` is the number of loads of the thread dispatched before the
+  micro-op, modulo 32. A load occupies load-queue entry ``lq_idx mod 16``.
+* ``sq_idx`` is the number of stores and fences of the thread dispatched
+  before the micro-op, modulo 32. A store or fence occupies store-queue entry
+  ``sq_idx mod 16``.
+
+A load's ``sq_idx`` bounds the stores and fences older than it. A store or
+fence with index s is older than a load with ``sq_idx`` b when ``(b - s) mod
+32`` lies between 1 and 16 (package function ``sq_before``). A store's
+``lq_idx`` bounds the loads younger than it. A load with index l is younger
+than a store with ``lq_idx`` b unless ``(b - l) mod 32`` lies between 1 and 16
+(package function ``lq_before``).
+
+Ports
+-----
+
+==================  ===  ===================  ==================================================
+Port                Dir  Type                 Description
+==================  ===  ===================  ==================================================
+``dispatch_i``      in   ``lsu_dispatch_t``   Memory micro-ops of one thread, in D
+``load_i``          in   ``lsu_load_req_t``   Load, in A
+``store_i``         in   ``lsu_store_req_t``  Store, in A
+``commit_i``        in   ``lsu_commit_t``     Loads, stores and fences committed by one
+                                              thread, in C
+``flush_i[T]``      in   ``lsu_flush_t``      Flush of thread T, in F
+``release_o[T]``    out  ``lsu_release_t``    Entries of thread T released, registered
+``load_status_o``   out  ``lsu_status_t``     Status of the load presented in A, in W
+``load_cpl_o``      out  ``lsu_cpl_t``        Completion of the load presented in A, in W
+``late_cpl_o``      out  ``lsu_cpl_t``        Completion of a parked load, in the W of its
+                                              execution from its entry
+``store_cpl_o``     out  ``lsu_cpl_t``        Completion of the store presented in A, in W
+``slot_req_o``      out  1                    The core presents no load two cycles later,
+                                              registered
+``careful_o``       out  ``thread_mask_t``    Bit T: thread T is in careful mode, registered
+``write_error_o``   out  ``thread_mask_t``    Bit T: a write of thread T was answered
+                                              ``CacheError``, registered
+``dc_read_o``       out  ``dc_read_req_t``    Cache read, in M, registered
+``dc_read_i``       in   ``dc_read_resp_t``   Answer to the read of the previous cycle
+``dc_write_o``      out  ``dc_write_req_t``   Cache write of committed stores, in Q
+``dc_write_i``      in   ``dc_write_resp_t``  Answer to the write of the previous cycle
+``dc_fill_i``       in   ``dc_line_t``        A line is now present in the cache
+``dc_inval_i``      in   ``dc_line_t``        A line has left the cache
+==================  ===  ===================  ==================================================
+
+``load_status_o``, ``load_cpl_o`` and ``late_cpl_o`` depend on ``dc_read_i``
+of the same cycle. ``store_cpl_o`` and ``dc_write_o`` depend on no input of
+their own cycle.
+
+Dispatch
+--------
+
+.. table:: ``lsu_dispatch_t``
+
+   ==========  =============================  ==============================================
+   Field       Width                          Meaning
+   ==========  =============================  ==============================================
+   ``valid``   1                              Micro-ops are dispatched this cycle
+   ``thread``  2                              Thread of every slot
+   ``slot``    4 x ``lsu_disp_slot_t``        Slot i, slot 0 oldest
+   ==========  =============================  ==============================================
+
+.. table:: ``lsu_disp_slot_t``
+
+   ==========  ==============  ========================================================
+   Field       Width           Meaning
+   ==========  ==============  ========================================================
+   ``valid``   1               The slot carries a micro-op
+   ``kind``    ``mem_kind_e``  ``MemLoad``, ``MemStore`` or ``MemFence``
+   ``seq``     9               Sequence number
+   ``lq_idx``  5               Loads of the thread dispatched before it
+   ``sq_idx``  5               Stores and fences of the thread dispatched before it
+   ==========  ==============  ========================================================
+
+A dispatch carries up to four memory micro-ops of one thread in program order,
+valid as a prefix from slot 0. A slot is dispatched when ``valid`` and its own
+``valid`` are both high. Loads take load-queue entries, and stores and fences
+take store-queue entries, at the end of D. There is no backpressure. The core
+holds one credit per entry and dispatches only into free entries (see
+"Release and credits"). A load or store can be presented on its port from D+1.
+
+A fence is never presented on a port and gets no completion, because the core
+treats it as complete at dispatch. The block follows it from its dispatch and
+its commit alone. Every fence is taken as ``fence rw,rw``, whatever its
+predecessor and successor sets.
+
+Load port
+---------
+
+.. table:: ``lsu_load_req_t``
+
+   =============  =================  ====================================================
+   Field          Width              Meaning
+   =============  =================  ====================================================
+   ``valid``      1                  A load is presented
+   ``thread``     2                  Thread
+   ``seq``        9                  Sequence number
+   ``rob_idx``    8                  Reorder buffer index, echoed in the completion
+   ``lq_idx``     5                  Its own load-queue index
+   ``sq_idx``     5                  Stores and fences of the thread older than it
+   ``dst_class``  ``reg_class_e``    Destination class (``RegNone`` for x0)
+   ``dst``        8                  Destination physical register
+   ``insn``       32                 Instruction word
+   ``base``       64                 Value of the base register
+   =============  =================  ====================================================
+
+The address is ``base`` plus the sign-extended immediate in ``insn`` bits
+31:20. The access size comes from ``insn`` bits 13:12, the extension from bit
+14 and the opcode:
+
+=============  =======  ======  ===================================================
+Instruction    funct3   Size    Result on ``data``
+=============  =======  ======  ===================================================
+``LB``         000      1       Sign-extended
+``LH``         001      2       Sign-extended
+``LW``         010      4       Sign-extended
+``LD``         011      8       As read
+``LBU``        100      1       Zero-extended
+``LHU``        101      2       Zero-extended
+``LWU``        110      4       Zero-extended
+``FLW``        010      4       NaN-boxed: bits 63:32 are ones
+``FLD``        011      8       As read
+=============  =======  ======  ===================================================
+
+``FLW`` and ``FLD`` have the LOAD-FP opcode (0000111), the others the LOAD
+opcode (0000011). A load is presented once, and again only after a
+``LoadConflict`` status. Each cycle of its pipeline:
+
+.. table:: Load pipeline
+
+   =====  =========================================================================
+   Cycle  At the ports
+   =====  =========================================================================
+   A      ``load_i`` presents the load. The address is computed and checked, and the
+          read request is registered at the end of A
+   M      ``dc_read_o`` presents the thread, the address and the size, unless the
+          load faulted in A. The load searches the store queue and the load queue
+          of its thread and decides whether it parks (table below)
+   W      ``dc_read_i`` answers. ``load_status_o`` presents the status, and on a
+          hit ``load_cpl_o`` presents the completion with the result
+   =====  =========================================================================
+
+The first row of the next table that applies gives the outcome. Rows 4 to 7
+are decided in M, on the state at the start of M.
+
+.. table:: Outcome of a load
+
+   ===  ===========================================================  ==================  =========================
+   Row  Condition                                                    Status              Completion in W
+   ===  ===========================================================  ==================  =========================
+   1    A flush kills the load in A, M or W                          Any value           None
+   2    The address is not a multiple of the size                    ``LoadHit``         Exception, cause 4
+   3    The address (the 64-bit sum) lies outside                    ``LoadHit``         Exception, cause 5
+        [``MemBase``, ``MemLimit``)
+   4    An older fence of the thread has not passed                  ``LoadMiss``        None, parked (fence)
+   5    The thread is careful, and an older store of the thread      ``LoadMiss``        None, parked (careful)
+        has not been presented or an older load of the thread has
+        not completed
+   6    The youngest overlapping older store covers part of the      ``LoadMiss``        None, parked (overlap)
+        load's bytes
+   7    The youngest overlapping older store covers every byte of    ``LoadHit``         Data of the store
+        the load
+   8    ``dc_read_i`` answers ``CacheDone``                          ``LoadHit``         Data of the cache
+   9    ``dc_read_i`` answers ``CacheError``                         ``LoadHit``         Exception, cause 5
+   10   ``dc_read_i`` answers ``CacheMiss``                          ``LoadMiss``        None, parked (miss)
+   11   ``dc_read_i`` answers ``CacheBusy``                          ``LoadMiss``        None, parked (busy)
+   12   ``dc_read_i`` answers ``CacheConflict``                      ``LoadConflict``    None, nothing kept
+   ===  ===========================================================  ==================  =========================
+
+A load that faults in A (rows 2 and 3) makes no cache access and takes part in
+no search. The read of a load that parks in M (rows 4 to 6) or that forwards
+(row 7) is still presented, and its answer is ignored. After ``LoadConflict``
+the load's entry stays allocated and the core presents the load again.
+
+Store search
+~~~~~~~~~~~~
+
+In M the load compares its 8-byte word and byte mask with every store of its
+thread that is older than the load, was presented in an earlier cycle, has no
+exception and is not performed. A store that is committed but not performed
+is searched. A performed store is never a source, even before its entry is
+released, because a store of another thread may have written the same bytes
+after it. Of the stores whose bytes overlap the load's, the youngest decides
+(rows 6 and 7). Stores of other threads are never searched. An older store
+that has not been presented yet is passed over, so the load speculates, and
+the store's own search catches a wrong guess (see "Store port").
+
+The forwarded bytes are those of the store's ``data`` in their lane position.
+The load's bytes are then shifted down by the address offset within the word
+and extended as the instruction table gives.
+
+Load marks and the load-queue search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load is reading from the end of its M, unless it parks in M, to the end of
+its W. It is performed from the end of a W in which it returns data (rows 7
+and 8) until it is released or killed. A load that parks or conflicts leaves
+both states at the end of its W, and its changed mark is cleared then. A load
+that faults (rows 2, 3 and 9) is never reading or performed.
+
+The changed mark of a load is set at the end of every cycle t in which the
+load is reading or performed, or in its M without parking, and one of the
+following names the load's line in t:
+
+* a write request of another thread on ``dc_write_o``, whatever its answer,
+* an invalidation on ``dc_inval_i``.
+
+A load that returns data (rows 7 and 8) compares, in its M, its line with
+every younger load of its thread that is reading or performed at the start of
+M. When one of them carries the changed mark, the younger load may hold an
+older value than this load returns, and the completion carries ``refetch``.
+
+Store port
+----------
+
+.. table:: ``lsu_store_req_t``
+
+   =============  =======  ==========================================================
+   Field          Width    Meaning
+   =============  =======  ==========================================================
+   ``valid``      1        A store is presented
+   ``thread``     2        Thread
+   ``seq``        9        Sequence number
+   ``rob_idx``    8        Reorder buffer index, echoed in the completion
+   ``lq_idx``     5        Loads of the thread older than it
+   ``sq_idx``     5        Its own store-queue index
+   ``insn``       32       Instruction word
+   ``base``       64       Value of the base register
+   ``data``       64       Value of the data register
+   =============  =======  ==========================================================
+
+The address is ``base`` plus the sign-extended immediate in ``insn`` bits 31:25
+and 11:7, and the size comes from ``insn`` bits 13:12 (``SB``, ``SH``, ``SW``,
+``SD``, ``FSW`` and ``FSD``). The low bytes of ``data`` are stored, so ``FSW``
+stores bits 31:0. Every store is presented exactly once.
+
+.. table:: Store pipeline
+
+   =====  =========================================================================
+   Cycle  At the ports
+   =====  =========================================================================
+   A      ``store_i`` presents the store. The address is computed and checked. At
+          the end of A the address, the byte mask and the data in lane position are
+          written into its entry, or its exception when it faults
+   M      The store searches the younger loads of its thread
+   W      ``store_cpl_o`` presents the completion
+   =====  =========================================================================
+
+A store whose address is not a multiple of its size completes with cause 6,
+and one outside [``MemBase``, ``MemLimit``) with cause 7, the misaligned cause
+first. It takes part in no search, and its entry is never sent to the cache.
+The core's trap flush later kills it.
+
+In M a store without an exception compares its word and mask with every load
+of its thread that is younger than the store and is reading or performed at
+the start of M. When one of them overlaps and did not forward from a store
+younger than this one, that load has read a stale value and the store
+completion carries ``refetch``. A parked load is not flagged, because it
+searches the store queue again when it executes again. A load in M in the
+same cycle sees this store in its own search and is not flagged either.
+
+Load status
+-----------
+
+.. table:: ``lsu_status_t``
+
+   ==========  =================  ============================================================
+   Field       Width              Meaning
+   ==========  =================  ============================================================
+   ``valid``   1                  A status this cycle
+   ``thread``  2                  Thread of the load
+   ``seq``     9                  Sequence number of the load
+   ``status``  ``load_status_e``  ``LoadHit``, ``LoadMiss`` or ``LoadConflict``
+   ==========  =================  ============================================================
+
+Every load presented on ``load_i`` gets exactly one status, in its W, also
+when a flush has killed it. A load that executes again from its entry gets
+none.
+
+==================  ==========================================================================
+Status              Meaning
+==================  ==========================================================================
+``LoadHit``         The completion is on ``load_cpl_o`` in the same cycle, with the data or
+                    with an exception
+``LoadMiss``        The load is parked in its entry. It completes later on ``late_cpl_o``,
+                    exactly once unless a flush kills it
+``LoadConflict``    The block keeps nothing of the load, and the core presents it again
+==================  ==========================================================================
+
+The status of a killed load has no meaning, and the core ignores it.
+
+Completions
+-----------
+
+.. table:: ``lsu_cpl_t``
+
+   =============  ===============  ====================================================
+   Field          Width            Meaning
+   =============  ===============  ====================================================
+   ``valid``      1                Completion this cycle
+   ``thread``     2                Thread of the micro-op
+   ``seq``        9                Sequence number of the micro-op
+   ``rob_idx``    8                As presented on the port
+   ``exception``  1                The micro-op raised an exception
+   ``cause``      6                Exception code when ``exception`` is set, else 0
+   ``refetch``    1                Run the micro-op again from its own pc
+   ``dst_class``  ``reg_class_e``  Loads: as presented. Stores: ``RegNone``
+   ``dst``        8                Loads: as presented. Stores: 0
+   ``data``       64               Loads: the result. Stores, and loads with an
+                                   exception: 0
+   =============  ===============  ====================================================
+
+``load_cpl_o`` completes the loads presented on the port with status
+``LoadHit``, in their W. ``late_cpl_o`` completes the parked loads, in the W of
+the execution from their entry that returns data or faults. The two are never
+valid in the same cycle, because both come from the one load pipeline.
+``store_cpl_o`` completes every store in its W. A completion with an exception
+never carries ``refetch``. A load completion with ``refetch`` still carries the
+data. Nothing is completed for a micro-op that a flush has killed.
+
+For ``refetch`` the core must run the micro-op again from its own pc. It
+empties the thread when the micro-op reaches the head of its reorder buffer
+and fetches again from that micro-op.
+
+Parked loads
+------------
+
+A load with status ``LoadMiss`` waits in its entry with one reason, the row of
+the outcome table that parked it. It is ready in a cycle after its W when its
+reason has cleared by the start of that cycle:
+
+.. table:: Park reasons
+
+   =====================  =====================================================================
+   Reason                 Cleared by
+   =====================  =====================================================================
+   Fence (row 4)          Every older fence of the thread has passed
+   Careful (row 5)        The thread is not careful, or every older store of the thread has
+                          been presented and every older load of the thread has completed
+   Overlap (row 6)        The store that decided row 6 is performed. An answer that performs
+                          it in the load's M or W counts
+   Miss (row 10)          A fill of the load's line in its M or later
+   Busy (row 11)          A fill of any line in the load's M or later
+   Conflict               A load that executes again from its entry and gets ``CacheConflict``
+                          is ready at once
+   =====================  =====================================================================
+
+The fence and careful reasons are conditions on the state of the queues and
+are evaluated again in every cycle, so the event that clears them can fall in
+any cycle, the load's M included. The other reasons are cleared by events,
+which are compared with the parked loads and with the loads in M and W, so an
+event between the read and the parking is never lost. A parked load is never
+ready before W+1.
+
+In every cycle in which no load is presented on ``load_i``, one ready parked
+load enters A, when one is ready. Threads take turns by a rotating pointer that
+moves past the thread whose load entered A, and within a thread the oldest
+ready load goes first. The load runs through M and W as in the outcome table
+(rows 2 and 3 cannot occur again), presents its read on ``dc_read_o`` in M and
+gets no status. When it parks again it gets a new reason.
+
+Slot request
+~~~~~~~~~~~~
+
+The block counts the cycles that begin with a ready parked load and in which a
+load is presented on ``load_i``. The count stops at eight, and it restarts at
+zero at the end of every cycle that begins with no ready parked load.
+``slot_req_o`` is high in cycle t when the count at the start of t is eight
+and ``slot_req_o`` was low in the seven cycles before t. It is high for one
+cycle at a time, and at most once in any eight cycles.
+
+When ``slot_req_o`` is high in cycle t, the core presents no load in t+2, and
+a ready parked load takes that cycle. The parked loads of all threads together
+therefore take at most one cycle in eight from the core's loads, no load of
+the core is ever answered with ``LoadConflict`` for them, and the oldest ready
+parked load of a thread enters A within 40 cycles of becoming ready.
+
+Commit
+------
+
+.. table:: ``lsu_commit_t``
+
+   ==========  =====  ===============================================================
+   Field       Width  Meaning
+   ==========  =====  ===============================================================
+   ``valid``   1      A commit this cycle
+   ``thread``  2      Thread
+   ``loads``   3      Loads committed, 0 to 4, oldest first
+   ``stores``  3      Stores and fences committed, 0 to 4, oldest first
+   ==========  =====  ===============================================================
+
+One thread commits per cycle. Committed loads are released at the end of C.
+Committed stores and fences stay in the store queue until they are performed
+(see "Data cache side"). A committed store or fence is never killed.
+
+Flush
+-----
+
+.. table:: ``lsu_flush_t``
+
+   ============  =====  ==============================================================
+   Field         Width  Meaning
+   ============  =====  ==============================================================
+   ``valid``     1      Flush this cycle
+   ``all``       1      Every uncommitted micro-op of the thread is killed
+   ``boundary``  9      First killed sequence number when ``all`` is low
+   ============  =====  ==============================================================
+
+A flush of thread T in F kills every uncommitted micro-op of T when ``all`` is
+set, and otherwise every uncommitted micro-op of T whose sequence number s has
+``(s - boundary) mod 512 < 256`` (package function ``flush_kills``). In F the
+block:
+
+* frees the killed entries of T at the end of F and rewinds T's tails to the
+  first killed entry of each queue, so the next load dispatched takes the
+  ``lq_idx`` of the first killed load and the next store or fence the
+  ``sq_idx`` of the first killed store or fence,
+* drops T's killed loads and stores in A, M and W and every parked load it
+  kills,
+* reports nothing for a killed micro-op from F on, except the status of a load
+  presented on the port.
+
+Flushes of different threads are independent. Killed entries are never counted
+on ``release_o``, because the core takes their credits back when it rewinds
+its own indices.
+
+Release and credits
+-------------------
+
+.. table:: ``lsu_release_t``
+
+   ==========  =====  ==================================================================
+   Field       Width  Meaning
+   ==========  =====  ==================================================================
+   ``loads``   5      Load-queue entries of the thread freed at the end of the
+                      previous cycle
+   ``stores``  5      Store-queue entries of the thread freed at the end of the
+                      previous cycle
+   ==========  =====  ==================================================================
+
+The core holds one credit per entry of each queue of each thread, 16 and 16
+after reset. It spends one for every load, and one for every store or fence,
+that it dispatches, takes back the credits of killed entries at a flush, and
+gets the others back on ``release_o``. It may spend a credit from the cycle
+after ``release_o`` shows it.
+
+A load is freed at the end of its C, so ``release_o[T].loads`` in C+1 equals
+the ``loads`` committed by T in C. A store-queue entry is freed at the end of
+the first cycle at whose end it is performed and every older entry of its
+thread is free. Entries are therefore freed in program order, and several can
+be freed in one cycle, for example when one write performs several stores. A
+store is performed at the end of the cycle in which its write is answered
+``CacheDone`` or ``CacheError``. A fence is performed when it passes (see
+"Drain").
+
+Careful mode
+------------
+
+A refetch can be caused by the same interleaving again after the micro-op is
+run again, so a thread that reports one runs in careful mode for a while.
+``careful_o[T]`` shows the mode of thread T, and it is the mode that row 5 of
+the outcome table reads in M.
+
+#. A completion of T with ``refetch`` on ``load_cpl_o``, ``late_cpl_o`` or
+   ``store_cpl_o`` in cycle W records its sequence number, and
+   ``careful_o[T]`` is high from W+1. When T is already careful, or when two
+   such completions come in one cycle, the oldest of the recorded micro-op and
+   the new ones is kept.
+#. A flush of T that kills the recorded micro-op starts the end of the mode. A
+   flush that leaves it alive changes nothing.
+#. After that flush, the mode ends when the first load or store that T
+   dispatches completes. ``careful_o[T]`` is low from the cycle after its
+   completion. If a flush kills that micro-op first, the next load or store
+   dispatched takes its place. A completion with ``refetch`` while the mode is
+   ending starts again at step 1.
+
+While T is careful, a load of T parks in M until every older store of T has
+been presented and every older load of T has completed. The micro-op that is
+run again after the refetch is then the first one dispatched after its flush,
+so it executes without speculation and the interleaving cannot repeat. No
+other thread is affected.
+
+Write error
+-----------
+
+``write_error_o[T]`` is high in Q+2 for every write of thread T answered
+``CacheError`` in Q+1. The stores of the write are dropped and count as
+performed (see "Errors").
+
+Data cache side
+---------------
+
+.. table:: ``dc_read_req_t``
+
+   ==========  ==========  ==============================================================
+   Field       Width       Meaning
+   ==========  ==========  ==============================================================
+   ``valid``   1           A read request this cycle
+   ``thread``  2           Thread of the load
+   ``addr``    56          Byte address of the load
+   ``size``    ``size_e``  Log2 of the access size in bytes
+   ==========  ==========  ==============================================================
+
+.. table:: ``dc_read_resp_t``
+
+   ==========  ====================  ====================================================
+   Field       Width                 Meaning
+   ==========  ====================  ====================================================
+   ``valid``   1                     The answer to the read of the previous cycle
+   ``answer``  ``cache_answer_e``    ``CacheDone`` (a hit), ``CacheMiss``, ``CacheBusy``,
+                                     ``CacheConflict`` or ``CacheError``
+   ``data``    64                    With ``CacheDone``: the aligned 8-byte word that
+                                     holds the load's bytes
+   ==========  ====================  ====================================================
+
+.. table:: ``dc_write_req_t``
+
+   ==========  =====  ====================================================================
+   Field       Width  Meaning
+   ==========  =====  ====================================================================
+   ``valid``   1      A write request this cycle
+   ``thread``  2      Thread of the stores
+   ``word``    53     Address of the 8-byte word (address bits 55:3)
+   ``mask``    8      Bytes written, bit i for byte i of the word
+   ``data``    64     Data, byte i in bits 8i+7:8i
+   ==========  =====  ====================================================================
+
+.. table:: ``dc_write_resp_t``
+
+   ==========  ====================  ====================================================
+   Field       Width                 Meaning
+   ==========  ====================  ====================================================
+   ``valid``   1                     The answer to the write of the previous cycle
+   ``answer``  ``cache_answer_e``    ``CacheDone``, ``CacheMiss``, ``CacheBusy``,
+                                     ``CacheConflict`` or ``CacheError``
+   ==========  ====================  ====================================================
+
+.. table:: ``dc_line_t`` (``dc_fill_i`` and ``dc_inval_i``)
+
+   ==========  =====  ====================================================================
+   Field       Width  Meaning
+   ==========  =====  ====================================================================
+   ``valid``   1      A fill or invalidation this cycle
+   ``line``    50     Address of the 64-byte line (address bits 55:6)
+   ==========  =====  ====================================================================
+
+The block presents at most one read and one write per cycle. Reads come from
+loads in M. Writes come from committed stores through the drain below.
+
+Cache contract
+~~~~~~~~~~~~~~
+
+The cache must behave as follows, and the block relies on every point.
+
+* It answers every read and every write exactly once, in the cycle after the
+  request, and presents no answer otherwise.
+* It holds one copy of memory for all threads. A write answered ``CacheDone``
+  changes memory at the end of its request cycle. A read returns memory as it
+  was at the start of its request cycle. A read and a write to the same line in
+  the same cycle therefore return the data from before the write, and a read in
+  a later cycle than a write answered ``CacheDone`` returns the written data.
+* A write answered ``CacheMiss``, ``CacheBusy``, ``CacheConflict`` or
+  ``CacheError`` has not changed memory.
+* Every ``CacheMiss`` answer, to a read or a write, is followed by a fill of
+  the same line, and every ``CacheBusy`` answer by a fill of any line, in the
+  cycle of the request or later. The block counts a fill in the request cycle
+  as well, so the fill can come before the answer.
+* Data written by another agent reaches a line only after an invalidation of
+  that line. A read in the cycle of the invalidation or earlier returns the
+  data from before.
+
+A fill carries no data. It only wakes waiting loads and stores, which execute
+or are sent again, and may be answered ``CacheMiss`` again.
+
+Drain
+~~~~~
+
+Committed stores are sent to the cache by the drain, at most one write per
+cycle. A store is ready to send in a cycle when, at its start:
+
+* it is committed and not performed,
+* it has no write waiting for its answer,
+* it does not wait for a fill,
+* every older fence of its thread has passed,
+* every older store of its thread in the same 8-byte word is performed.
+
+In every cycle in which a store is ready, the drain presents one write. It
+serves the first thread at or after a rotating pointer that has a store ready,
+and the pointer moves past that thread. The write carries the thread's oldest
+ready store together with the stores that follow it in program order without
+a gap, as long as each is a committed store in the same word. A fence or a
+store to another word ends the run. The mask is the union of their masks, and
+a byte written by several takes the value of the youngest.
+
+The answer in Q+1 applies to every store of the write:
+
+===================  =============================================================================
+Answer               Outcome
+===================  =============================================================================
+``CacheDone``        The stores are performed at the end of Q+1. Memory changed at the end of Q
+``CacheError``       The stores are dropped and performed at the end of Q+1, and
+                     ``write_error_o[T]`` is high in Q+2
+``CacheMiss``        The stores wait for a fill of the line in Q or later, and are ready from the
+                     cycle after it, Q+2 at the earliest
+``CacheBusy``        The stores wait for a fill of any line in Q or later, as for a miss
+``CacheConflict``    The stores are ready again from Q+2
+===================  =============================================================================
+
+A store that waits for a fill can be overtaken by younger stores of its thread
+to other words, because only overlapping stores must become visible in program
+order. One thread's waiting stores never hold back another thread's.
+
+A fence passes at the end of the first cycle at whose start it is committed
+and every older store of its thread is performed. It counts as passed from the
+next cycle, for the loads and stores younger than it.
+
+When requests meet
+------------------
+
+.. table:: Outcome of requests on one entry, line or port
+
+   =============================================  =============================================================
+   Requests                                       Outcome
+   =============================================  =============================================================
+   A load and a store of one thread in M in the   The load sees the store (row 6 or 7 when they overlap), and
+   same cycle                                     the store does not flag the load
+   A load in M one cycle before a store of its    The load does not see the store. The store sees the load as
+   thread in M                                    reading and flags it when they overlap
+   A load in M one cycle after a store of its     The load sees the store
+   thread in M
+   A store in M and a load of its thread in W     The store sees the load as reading. A load that then parks
+   that parks or conflicts                        in W is flagged all the same
+   A write request of another thread on a line    The read returns the data from before the write, and the
+   in a load's M                                  load is marked changed
+   A fill of the load's line, or any fill, in     The load parks for a miss (or busy) answer and is ready from
+   its M or W                                     W+1
+   An invalidation of the load's line in its M    The load is marked changed, unless it parks in M. When it
+   or W                                           then parks in W the mark is cleared with it
+   A reason clearing in the load's M cycle        The load parks and is ready from W+1
+   (fence passed, older store presented, older
+   load completed, careful mode ended, store
+   performed)
+   A flush and a dispatch of the same thread in   The flush applies to the dispatched slots too. A slot it kills
+   one cycle                                      is not allocated, and the tails end at the first killed slot
+   A flush and a commit of the same thread in     The commit applies first, so the micro-ops it commits
+   one cycle                                      survive a flush with ``all`` set. With ``all`` low the core
+                                                  commits only micro-ops older than the boundary
+   A flush and a drain answer of the same thread  Independent. Committed stores and fences are never killed
+   in one cycle
+   A flush and a load executing again from its    The load is dropped in A, M or W and never completes. Its read
+   entry                                          may still be presented, and the cycle of A is lost
+   Flushes of two threads in one cycle            Both apply, independently
+   A flush of T and careful mode of T             Step 2 of careful mode uses the flush of F. A completion with
+                                                  ``refetch`` of a killed micro-op is not presented and records
+                                                  nothing
+   Commit of a fence and the answer that          The fence passes at the end of the cycle after both have taken
+   performs its last older store                  effect
+   A release shown on ``release_o`` and a         Independent. The core spends a released credit one cycle
+   dispatch in the same cycle                     after it is shown, so the dispatch takes other entries
+   Two completions of one thread with             The older micro-op is recorded
+   ``refetch`` in one cycle
+   A read and a fill of its line in one cycle     The cache answers as it chooses. A miss answer is then
+                                                  already woken
+   A fill and an invalidation of one line in one  Both apply. The fill wakes, and the invalidation marks
+   cycle
+   A write answered ``CacheMiss`` and a fill of   The stores are ready from Q+2
+   its line in Q or Q+1
+   ``slot_req_o`` and no ready parked load in     The cycle stays empty
+   t+2 (a flush killed it)
+   =============================================  =============================================================
+
+Reset
+-----
+
+``rst_ni`` resets the block asynchronously and must be released synchronously
+to ``clk_i``. While it is low, every queue is empty, no thread is careful, the
+slot-request count, the rotating pointers and the queue tails are zero, and
+every output is low: the valids of ``load_status_o``, ``load_cpl_o``,
+``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and ``dc_write_o``, the counts of
+``release_o``, and ``slot_req_o``, ``careful_o`` and ``write_error_o``. Every
+input is ignored, so no port accepts a transfer while the block is in reset.
+
+The first cycle after reset, the first whose rising edge samples ``rst_ni``
+high, is a normal cycle. A dispatch is accepted in it, and a load or store can
+be presented from the cycle after its dispatch. Flushes and cache fills and
+invalidations in that cycle find nothing to act on. The cache must not answer
+in that cycle, because no request was made.
+
+A reset in mid-traffic discards every entry, committed stores not yet
+performed included, so the core must be reset with the block. Answers, fills
+and invalidations for requests made before the reset are ignored while it is
+low, and the cache must send no answer after it for those requests.
+
+What the core must guarantee
+----------------------------
+
+The block relies on the following, and every point has an assertion in the
+block. A run that breaks one of them is outside this specification.
+
+#. Dispatch uses only free entries, within the credits. The slots of a
+   dispatch are valid as a prefix, and their kinds are ``MemLoad``,
+   ``MemStore`` or ``MemFence``.
+#. The indices continue from the thread's tails: the loads of a dispatch take
+   consecutive ``lq_idx`` values from the thread's load tail, the stores and
+   fences consecutive ``sq_idx`` values from its store tail, and every slot's
+   other index is the count at its place in program order. Sequence numbers
+   rise in program order, and a thread's uncommitted micro-ops span less than
+   256 sequence numbers.
+#. A load or store is presented only for an entry dispatched in an earlier
+   cycle and not killed, with the same thread, ``seq``, ``lq_idx`` and
+   ``sq_idx``. A store is presented once. A load is presented once, and again
+   only after ``LoadConflict``. A fence is never presented.
+#. ``insn`` of a load is one of the nine loads of the instruction table, and
+   ``insn`` of a store one of ``SB``, ``SH``, ``SW``, ``SD``, ``FSW`` and ``FSD``.
+#. No load is presented in the second cycle after a cycle with ``slot_req_o``
+   high.
+#. A commit names only completed micro-ops of its thread in program order: a
+   load after its completion without exception or ``refetch``, a store after
+   its completion without exception or ``refetch``, and a fence from the cycle
+   after its dispatch. At most four loads and four stores and fences commit in
+   one cycle.
+#. A commit in the cycle of a flush of its thread with ``all`` low commits
+   only micro-ops older than the boundary.
+#. The cache keeps its contract: an answer only in the cycle after a request,
+   and a fill after every ``CacheMiss`` and ``CacheBusy``.
+
+Errors
+------
+
+.. table:: Errors and their outcome
+
+   ================================  ==================================================================
+   Case                              Outcome
+   ================================  ==================================================================
+   Misaligned load or store          Completion in W with cause 4 (load) or 6 (store), no cache access.
+                                     The store's entry is never sent, and the trap flush kills it
+   Address outside [``MemBase``,     Completion in W with cause 5 (load) or 7 (store), no cache access
+   ``MemLimit``)
+   Cache read error                  Load completion with cause 5, in W of the execution that read it
+   Cache write error, after commit   The write is dropped. Its stores count as performed for release,
+                                     wakes, fences and store order, and ``write_error_o[T]`` is high
+                                     for one cycle, because the store can no longer fault precisely
+   Input outside the guarantees      Not possible with a correct core or cache. Each is caught by an
+   above                             assertion, and the block's behaviour after it is not defined
+   ================================  ==================================================================
+
+Joining the engine
+------------------
+
+The block follows the engine's conventions for a micro-op's identity, flushes
+and load status. Joined with the engine, A is the engine's S+2, so the status
+and a hit's data come in the engine's S+4. The engine would need three changes:
+
+* Its store index and store credits must count fences, because a fence takes a
+  store-queue entry here.
+* Its REFILL completion port must take ``refetch``, because a load that
+  executes again from its entry can find a changed younger load.
+* ``slot_req_o`` in cycle t must mask the engine's LD select in t, so that no
+  load reaches ``load_i`` in t+2.
+
+Note that the engine counts credits for stores alone and takes back one store
+per cycle (``sq_release_i``). A join also needs load-queue credits per thread
+and the counts of ``release_o``.
