@@ -345,3 +345,120 @@ breaks the static bound and the counted bound at a limit of 2.
      - None
      - Not needed
      - The share block's age check in every top-level test
+
+Load-store unit
+---------------
+
+The plan of the load-store unit was reviewed in the same way before design
+work, from the requirements and the plan alone. One review worked through
+ordinary operation and races, the other through limits, errors and the
+budgets (cases L1 to L9). Every case held, and the plan and the interface
+chapter of the load-store unit carry the fix. The last column names the test
+or model run that covers the case.
+
+The review also checked and found to hold a load after a store to the same
+word in every relative timing, forwarding from the youngest older store that
+skips performed stores, message passing with and without fences, multi-copy
+atomicity with no forwarding between threads, load-then-store and dependency
+ordering, the wrap of indices and sequence numbers, and the timing of A, load
+M, load W, store M and the snoop compare at 3.125 ns.
+
+.. list-table:: Review findings of the load-store unit
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A load of a careful thread parked in M but stayed marked as issued.
+       An older store to the same bytes then flagged it in its search and
+       reported a refetch again, so the interleaving repeated after every
+       refetch and the thread never finished.
+     - High
+     - A store flags only loads that are reading or have read a value. A
+       load leaves the reading state when it parks, misses or conflicts.
+     - Top-level test in which a load always reaches M before an older
+       aliasing store whose address waits on a divide, and the thread
+       completes. Pipeline model
+   * - L2
+     - A fence passed, an older store got its address or an older load
+       performed in the M cycle of a load that then parked for that fence or
+       for careful mode. No later event reached the load, and its thread hung.
+     - High
+     - The fence and careful reasons are conditions on the state of the
+       queues, evaluated again for every parked load in every cycle.
+     - Pipeline model with fence and careful parks. Directed tests with the
+       clearing event in the load's M cycle
+   * - L3
+     - A load that missed and executed again found a younger load of its
+       thread marked changed, but the late completion had no refetch, so the
+       two loads retired out of coherence order.
+     - High
+     - The late completion carries exception and refetch.
+     - Coherence-of-reads test in which the older load misses and another
+       thread writes the line between the two reads
+   * - L4
+     - Another thread's store was answered done in the cycle an older load
+       read the new data in M. The changed mark of the younger load, set on
+       the answer and registered, came a cycle late, and the older load was
+       not refetched.
+     - High
+     - Changed marks are set from the cycle of the write request. A read in
+       that cycle returns the data from before the write, as the cache
+       contract of the interface chapter states.
+     - Pipeline model. Directed test with the write request in every cycle
+       relative to the older load's M
+   * - L5
+     - Careful mode ended at the first flush after the refetch report,
+       although a younger mispredict made that flush. The refetched store
+       then ran again without protection, and the refetch could repeat
+       without bound.
+     - Medium
+     - Careful mode ends only after a flush that kills the recorded micro-op,
+       once the first load or store dispatched after that flush has
+       completed.
+     - Top-level test with a younger mispredict between the refetch report
+       and the refetch flush. Ordering model (liveness)
+   * - L6
+     - A write answered with an error dropped the store without counting it
+       as performed, so its entry, every younger store of the thread, its
+       fences and a load parked on it waited for ever.
+     - High
+     - An error answer performs the store for release, wakes, fences and
+       store order, and the thread's write error output pulses.
+     - Top-level test with write errors under traffic, a load parked on the
+       failing store among them
+   * - L7
+     - Parked loads took the load pipeline by answering a new load with a
+       conflict. Sixteen loads woken by one fill took sixteen slots in a
+       row, and the conflicts counted as replays of the thread that presented
+       the new loads, which could then be throttled.
+     - Medium
+     - A slot request, at most one in eight cycles for all threads together,
+       makes the core leave a load cycle empty. No load is answered with a
+       conflict for a parked load.
+     - Isolation test: one thread with many parked loads against a thread
+       that presents a load in every cycle, with no conflict answer and at
+       most one empty cycle in eight
+   * - L8
+     - Eight byte stores into one word drained at one write every two
+       cycles, because a store may not follow an unanswered store to the same
+       word, so the thread's store queue filled.
+     - Medium
+     - The drain merges the oldest ready store with the stores of its thread
+       that follow it in the same word, with no fence between them, into one
+       write.
+     - Drain throughput test with byte stores into one word and with
+       sequential 8-byte stores
+   * - L9
+     - The plan's store index counts fences and the engine's does not, the
+       engine's REFILL port takes no refetch, and the engine has no slot
+       request.
+     - Low
+     - The interface chapter of the load-store unit states the changes a
+       join with the engine needs.
+     - None in the load-store unit. Stated in the interface chapter
+       (Joining the engine)
