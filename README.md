@@ -314,3 +314,46 @@ are listed in `dv/tests/known_failures.list` and below.
   (`ysmt_commit_recovery` has no line the draw can mutate).
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
   because its models use queues of structs.
+
+## Load-store unit
+
+The load-store unit (`ysmt_lsu`) is a second block, usable alone, that
+executes the loads, stores and fences of the same four-thread RV64 core out of
+order and keeps each thread's accesses within the RVWMO memory model. It is
+under construction: its interface is specified in doc/lsu/interface.rst and
+its plan was reviewed (doc/design_review.rst, Load-store unit), while its RTL,
+testbench and models are in progress. It has no results and is not part of
+release 1.0.
+
+```
+ core: dispatch, commit, flush                        data cache
+   |                                                      ^   |
+   v                                                      |   | fill, invalidate
+ [allocate] -> load queues (4 x 16)  <-- snoop ---------+ |   v
+               store queues (4 x 16)                     | |
+   load port --> A: address --> M: cache read, store search --> W: data, status, completion
+   store port -> A: address --> M: load-queue search --> W: store completion (refetch)
+                 committed stores --> drain: cache write --> performed, release
+```
+
+Planned features:
+
+- Per-thread load and store queues of 16 entries each, with credits returned
+  to the core in program order, so the block never refuses a dispatch.
+- One load and one store accepted per cycle, with the status and a hit's data
+  two cycles after the load is presented, store-to-load forwarding included.
+- Forwarding from the youngest older store of the thread that covers every
+  byte of the load. Stores of other threads are never forwarded.
+- Ordering checks for RVWMO: a store that finds a younger load of its thread
+  that read a stale value, and a load that finds a younger load of its thread
+  on a line another thread has changed, complete with refetch. Fences are
+  taken as `fence rw,rw`.
+- Careful mode after a refetch, so that a refetched thread always completes
+  its program.
+- Parked loads for misses, busy cache, partial overlaps, fences and careful
+  mode, executed again in free load cycles, with a slot request that takes at
+  most one load cycle in eight.
+- A drain of committed stores, one write per cycle across threads, merging
+  the stores of a thread that fall into one 8-byte word.
+- Precise exceptions for misaligned addresses and addresses outside the
+  memory range, and a per-thread error output for write errors after commit.
