@@ -261,7 +261,7 @@ Store search
 ~~~~~~~~~~~~
 
 In M the load compares its 8-byte word and byte mask with every store of its
-thread that is older than the load, was presented in an earlier cycle, has no
+thread that is older than the load, was presented before the load's M, has no
 exception and is not performed. A store that is committed but not performed
 is searched. A performed store is never a source, even before its entry is
 released, because a store of another thread may have written the same bytes
@@ -290,10 +290,10 @@ following names the load's line in t:
 * a write request of another thread on ``dc_write_o``, whatever its answer,
 * an invalidation on ``dc_inval_i``.
 
-A load that returns data (rows 7 and 8) compares, in its M, its line with
-every younger load of its thread that is reading or performed at the start of
-M. When one of them carries the changed mark, the younger load may hold an
-older value than this load returns, and the completion carries ``refetch``.
+A load that returns data (rows 7 and 8) carries ``refetch`` when, at the
+start of its M, a younger load of its thread on the same line is reading or
+performed and carries the changed mark. That younger load may hold an older
+value than this load returns.
 
 Store port
 ----------
