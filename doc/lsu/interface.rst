@@ -66,7 +66,7 @@ Parameter               Value             Meaning
 ``PregW``               8                 Destination physical register of a load
 ``PaddrW``              56                Physical address width
 ``LineBytes``           64                Cache line size
-``SlotWait``            8                 Cycles of a slot request rule
+``SlotWait``            8                 Busy load cycles before a slot request
 ======================  ================  ================================================
 
 ``MemBase`` and ``MemLimit`` must be multiples of 8, with ``MemBase`` below
@@ -410,9 +410,9 @@ and fetches again from that micro-op.
 Parked loads
 ------------
 
-A load with status ``LoadMiss`` waits in its entry with one reason, the row of
-the outcome table that parked it. It is ready in a cycle after its W when its
-reason has cleared by the start of that cycle:
+A parked load waits in its entry with one reason, the row of the outcome table
+that parked it last. It is ready in a cycle after that W when its reason has
+cleared by the start of the cycle:
 
 .. table:: Park reasons
 
