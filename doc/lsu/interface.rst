@@ -672,10 +672,11 @@ cycle. A store is ready to send in a cycle when, at its start:
 In every cycle in which a store is ready, the drain presents one write. It
 serves the first thread at or after a rotating pointer that has a store ready,
 and the pointer moves past that thread. The write carries the thread's oldest
-ready store together with the stores that follow it in program order without
-a gap, as long as each is a committed store in the same word. A fence or a
-store to another word ends the run. The mask is the union of their masks, and
-a byte written by several takes the value of the youngest.
+ready store together with every later committed store of the thread in the
+same word that comes before the next fence. Stores to other words between them
+are passed over. The mask is the union of their masks, and a byte written by
+several takes the value of the youngest. Merging is safe for the thread's own
+loads, because every load older than a committed store has already read.
 
 The answer in Q+1 applies to every store of the write:
 
