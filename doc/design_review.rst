@@ -354,7 +354,8 @@ work, from the requirements and the plan alone. One review worked through
 ordinary operation and races, the other through limits, errors and the
 budgets (cases L1 to L9). Every case held, and the plan and the interface
 chapter of the load-store unit carry the fix. The last column names the test
-or model run that covers the case.
+or model run that covers the case. The tests are listed in
+``dv/lsu/tests.list`` and run by ``make test``.
 
 The review also checked and found to hold a load after a store to the same
 word in every relative timing, forwarding from the youngest older store that
@@ -380,8 +381,8 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - High
      - A store flags only loads that are reading or have read a value. A
        load leaves the reading state when it parks, misses or conflicts.
-     - Top-level test in which a load always reaches M before an older
-       aliasing store whose address waits on a divide, and the thread
+     - ``l1_careful_load_before_store``, in which a load reaches M before
+       an older aliasing store whose address comes late, and the thread
        completes. Pipeline model
    * - L2
      - A fence passed, an older store got its address or an older load
@@ -390,16 +391,17 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - High
      - The fence and careful reasons are conditions on the state of the
        queues, evaluated again for every parked load in every cycle.
-     - Pipeline model with fence and careful parks. Directed tests with the
-       clearing event in the load's M cycle
+     - Pipeline model with fence and careful parks.
+       ``l2_fence_careful_clear_in_m`` (fences and careful threads with
+       short delays, so the clearing event falls in a load's M)
    * - L3
      - A load that missed and executed again found a younger load of its
        thread marked changed, but the late completion had no refetch, so the
        two loads retired out of coherence order.
      - High
      - The late completion carries exception and refetch.
-     - Coherence-of-reads test in which the older load misses and another
-       thread writes the line between the two reads
+     - ``l3_corr_older_miss_write``, in which the older of two reads misses
+       and another thread writes the line between them, and ``litmus_corr``
    * - L4
      - Another thread's store was answered done in the cycle an older load
        read the new data in M. The changed mark of the younger load, set on
@@ -409,8 +411,8 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - Changed marks are set from the cycle of the write request. A read in
        that cycle returns the data from before the write, as the cache
        contract of the interface chapter states.
-     - Pipeline model. Directed test with the write request in every cycle
-       relative to the older load's M
+     - Pipeline model. ``l4_write_request_vs_read_m``, whose writers' requests
+       fall in every cycle relative to the older load's M
    * - L5
      - Careful mode ended at the first flush after the refetch report,
        although a younger mispredict made that flush. The refetched store
@@ -420,8 +422,9 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - Careful mode ends only after a flush that kills the recorded micro-op,
        once the first load or store dispatched after that flush has
        completed.
-     - Top-level test with a younger mispredict between the refetch report
-       and the refetch flush. Ordering model (liveness)
+     - ``l5_refetch_young_mispredict``, with a younger mispredict between
+       the refetch report and the refetch flush, and
+       ``target_refetch_progress``. Ordering model (liveness)
    * - L6
      - A write answered with an error dropped the store without counting it
        as performed, so its entry, every younger store of the thread, its
@@ -429,8 +432,9 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - High
      - An error answer performs the store for release, wakes, fences and
        store order, and the thread's write error output pulses.
-     - Top-level test with write errors under traffic, a load parked on the
-       failing store among them
+     - ``l6_write_error_parked_load`` (write errors under traffic, with
+       loads parked on partial overlaps of the failing stores) and
+       ``err_write_error``
    * - L7
      - Parked loads took the load pipeline by answering a new load with a
        conflict. Sixteen loads woken by one fill took sixteen slots in a
@@ -440,9 +444,9 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - A slot request, at most one in eight cycles for all threads together,
        makes the core leave a load cycle empty. No load is answered with a
        conflict for a parked load.
-     - Isolation test: one thread with many parked loads against a thread
-       that presents a load in every cycle, with no conflict answer and at
-       most one empty cycle in eight
+     - ``l7_isolation_parked_loads``: one thread with many parked loads
+       against a thread that presents a load in every cycle, with no conflict
+       answer and at most one empty cycle in eight
    * - L8
      - Eight byte stores into one word drained at one write every two
        cycles, because a store may not follow an unanswered store to the same
@@ -451,8 +455,8 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - The drain merges the oldest ready store with the stores of its thread
        that follow it in the same word, with no fence between them, into one
        write.
-     - Drain throughput test with byte stores into one word and with
-       sequential 8-byte stores
+     - ``l8_drain_subword`` (byte stores into one word) and
+       ``l8_drain_sequential`` (sequential 8-byte stores)
    * - L9
      - The plan's store index counts fences and the engine's does not, the
        engine's REFILL port takes no refetch, and the engine has no slot
