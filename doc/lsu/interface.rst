@@ -100,33 +100,38 @@ than a store with ``lq_idx`` b unless ``(b - l) mod 32`` lies between 1 and 16
 Ports
 -----
 
-==================  ===  ===================  ==================================================
-Port                Dir  Type                 Description
-==================  ===  ===================  ==================================================
-``dispatch_i``      in   ``lsu_dispatch_t``   Memory micro-ops of one thread, in D
-``load_i``          in   ``lsu_load_req_t``   Load, in A
-``store_i``         in   ``lsu_store_req_t``  Store, in A
-``commit_i``        in   ``lsu_commit_t``     Loads, stores and fences committed by one
-                                              thread, in C
-``flush_i[T]``      in   ``lsu_flush_t``      Flush of thread T, in F
-``release_o[T]``    out  ``lsu_release_t``    Entries of thread T released, registered
-``load_status_o``   out  ``lsu_status_t``     Status of the load presented in A, in W
-``load_cpl_o``      out  ``lsu_cpl_t``        Completion of the load presented in A, in W
-``late_cpl_o``      out  ``lsu_cpl_t``        Completion of a parked load, in the W of its
-                                              execution from its entry
-``store_cpl_o``     out  ``lsu_cpl_t``        Completion of the store presented in A, in W
-``slot_req_o``      out  1                    The core presents no load two cycles later,
-                                              registered
-``careful_o``       out  ``thread_mask_t``    Bit T: thread T is in careful mode, registered
-``write_error_o``   out  ``thread_mask_t``    Bit T: a write of thread T was answered
-                                              ``CacheError``, registered
-``dc_read_o``       out  ``dc_read_req_t``    Cache read, in M, registered
-``dc_read_i``       in   ``dc_read_resp_t``   Answer to the read of the previous cycle
-``dc_write_o``      out  ``dc_write_req_t``   Cache write of committed stores, in Q
-``dc_write_i``      in   ``dc_write_resp_t``  Answer to the write of the previous cycle
-``dc_fill_i``       in   ``dc_line_t``        A line is now present in the cache
-``dc_inval_i``      in   ``dc_line_t``        A line has left the cache
-==================  ===  ===================  ==================================================
+==================  ===  ===================  ===========  ===========================================
+Port                Dir  Type                 Cycle        Description
+==================  ===  ===================  ===========  ===========================================
+``dispatch_i``      in   ``lsu_dispatch_t``   D            Memory micro-ops of one thread
+``load_i``          in   ``lsu_load_req_t``   A            Load
+``store_i``         in   ``lsu_store_req_t``  A            Store
+``commit_i``        in   ``lsu_commit_t``     C            Loads, stores and fences committed by one
+                                                           thread
+``flush_i[T]``      in   ``lsu_flush_t``      F            Flush of thread T
+``release_o[T]``    out  ``lsu_release_t``    C+1, or the  Entries of thread T freed in the previous
+                                              cycle after  cycle, registered
+                                              a store is
+                                              freed
+``load_status_o``   out  ``lsu_status_t``     W            Status of a load presented on ``load_i``
+``load_cpl_o``      out  ``lsu_cpl_t``        W            Completion of a load presented on
+                                                           ``load_i``
+``late_cpl_o``      out  ``lsu_cpl_t``        W            Completion of a parked load, in the W of
+                                                           its execution from its entry
+``store_cpl_o``     out  ``lsu_cpl_t``        W            Completion of a store
+``slot_req_o``      out  1                    t            The core presents no load in t+2,
+                                                           registered
+``careful_o``       out  ``thread_mask_t``    W+1 on       Bit T: thread T is in careful mode,
+                                              refetch      registered
+``write_error_o``   out  ``thread_mask_t``    Q+2          Bit T: a write of thread T was answered
+                                                           ``CacheError``, registered
+``dc_read_o``       out  ``dc_read_req_t``    M            Cache read of a load, registered
+``dc_read_i``       in   ``dc_read_resp_t``   W            Answer to the read of the previous cycle
+``dc_write_o``      out  ``dc_write_req_t``   Q            Cache write of committed stores
+``dc_write_i``      in   ``dc_write_resp_t``  Q+1          Answer to the write of the previous cycle
+``dc_fill_i``       in   ``dc_line_t``        Any          A line is now present in the cache
+``dc_inval_i``      in   ``dc_line_t``        Any          A line has left the cache
+==================  ===  ===================  ===========  ===========================================
 
 ``load_status_o``, ``load_cpl_o`` and ``late_cpl_o`` depend on ``dc_read_i``
 of the same cycle. ``store_cpl_o`` and ``dc_write_o`` depend on no input of
@@ -332,8 +337,8 @@ stores bits 31:0. Every store is presented exactly once.
    =====  =========================================================================
 
 A store whose address is not a multiple of its size completes with cause 6,
-and one outside [``MemBase``, ``MemLimit``) with cause 7, the misaligned cause
-first. It takes part in no search, and its entry is never sent to the cache.
+and one whose address (the 64-bit sum) lies outside [``MemBase``,
+``MemLimit``) with cause 7, the misaligned cause first. It takes part in no search, and its entry is never sent to the cache.
 The core's trap flush later kills it.
 
 In M a store without an exception compares its word and mask with every load
@@ -607,7 +612,7 @@ Data cache side
    ``thread``  2      Thread of the stores
    ``word``    53     Address of the 8-byte word (address bits 55:3)
    ``mask``    8      Bytes written, bit i for byte i of the word
-   ``data``    64     Data, byte i in bits 8i+7:8i
+   ``data``    64     Data, byte i in bits 8i+7:8i, zero outside the mask
    ==========  =====  ====================================================================
 
 .. table:: ``dc_write_resp_t``
