@@ -723,6 +723,9 @@ When requests meet
    that parks or conflicts                        in W is flagged all the same
    A write request of another thread on a line    The read returns the data from before the write, and the
    in a load's M                                  load is marked changed
+   The answer to a write of the load's own        The store is performed only at the end of that cycle, so the
+   thread in the load's M                         load still searches it and forwards from it (or parks on
+                                                  it), also when the answer is ``CacheError``
    A fill of the load's line, or any fill, in     The load parks for a miss (or busy) answer and is ready from
    its M or W                                     W+1
    An invalidation of the load's line in its M    The load is marked changed, unless it parks in M. When it
