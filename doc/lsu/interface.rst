@@ -27,9 +27,9 @@ Name      Meaning
 ========  ====================================================================
 D         The cycle in which a micro-op is dispatched. Its entry is allocated
           at the end of D
-A         The first cycle of the load or store pipeline: the cycle in which
-          a load or store is presented on its port, or in which a parked load
-          is taken from its entry
+A         The first cycle of the load or store pipeline, in which a load or
+          store is presented on its port or a parked load is taken from its
+          entry
 M         A+1. The cache read and the searches of the queues
 W         A+2. The cache answer, the load status and the completions
 C         The cycle in which a micro-op is committed
@@ -208,7 +208,7 @@ Instruction    funct3   Size    Result on ``data``
 ``LBU``        100      1       Zero-extended
 ``LHU``        101      2       Zero-extended
 ``LWU``        110      4       Zero-extended
-``FLW``        010      4       NaN-boxed: bits 63:32 are ones
+``FLW``        010      4       NaN-boxed (bits 63:32 are ones)
 ``FLD``        011      8       As read
 =============  =======  ======  ===================================================
 
@@ -394,10 +394,10 @@ Completions
    ``exception``  1                The micro-op raised an exception
    ``cause``      6                Exception code when ``exception`` is set, else 0
    ``refetch``    1                Run the micro-op again from its own pc
-   ``dst_class``  ``reg_class_e``  Loads: as presented. Stores: ``RegNone``
-   ``dst``        8                Loads: as presented. Stores: 0
-   ``data``       64               Loads: the result. Stores, and loads with an
-                                   exception: 0
+   ``dst_class``  ``reg_class_e``  As presented for a load, ``RegNone`` for a store
+   ``dst``        8                As presented for a load, 0 for a store
+   ``data``       64               The result of a load, 0 for a store and for a
+                                   load with an exception
    =============  ===============  ====================================================
 
 ``load_cpl_o`` completes the loads presented on the port with status
@@ -769,9 +769,10 @@ Reset
 ``rst_ni`` resets the block asynchronously and must be released synchronously
 to ``clk_i``. While it is low, every queue is empty, no thread is careful, the
 slot-request count, the rotating pointers and the queue tails are zero, and
-every output is low: the valids of ``load_status_o``, ``load_cpl_o``,
-``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and ``dc_write_o``, the counts of
-``release_o``, and ``slot_req_o``, ``careful_o`` and ``write_error_o``. Every
+every output is low. This covers the valids of ``load_status_o``,
+``load_cpl_o``, ``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and
+``dc_write_o``, the counts of ``release_o``, and ``slot_req_o``, ``careful_o``
+and ``write_error_o``. Every
 input is ignored, so no port accepts a transfer while the block is in reset.
 
 The first cycle after reset, the first whose rising edge samples ``rst_ni``
@@ -794,7 +795,7 @@ block. A run that breaks one of them is outside this specification.
 #. Dispatch uses only free entries, within the credits. The slots of a
    dispatch are valid as a prefix, and their kinds are ``MemLoad``,
    ``MemStore`` or ``MemFence``.
-#. The indices continue from the thread's tails: the loads of a dispatch take
+#. The indices continue from the thread's tails. The loads of a dispatch take
    consecutive ``lq_idx`` values from the thread's load tail, the stores and
    fences consecutive ``sq_idx`` values from its store tail, and every slot's
    other index is the count at its place in program order. Sequence numbers
@@ -808,15 +809,15 @@ block. A run that breaks one of them is outside this specification.
    ``insn`` of a store one of ``SB``, ``SH``, ``SW``, ``SD``, ``FSW`` and ``FSD``.
 #. No load is presented in the second cycle after a cycle with ``slot_req_o``
    high.
-#. A commit names only completed micro-ops of its thread in program order: a
-   load after its completion without exception or ``refetch``, a store after
-   its completion without exception or ``refetch``, and a fence from the cycle
-   after its dispatch. At most four loads and four stores and fences commit in
-   one cycle.
+#. A commit names only completed micro-ops of its thread, in program order.
+   A load or store commits from the cycle after its completion, and only when
+   that completion has no exception and no ``refetch``. A fence commits from
+   the cycle after its dispatch. At most four loads and four stores and fences
+   commit in one cycle.
 #. A commit in the cycle of a flush of its thread with ``all`` low commits
    only micro-ops older than the boundary.
-#. The cache keeps its contract: an answer only in the cycle after a request,
-   and a fill after every ``CacheMiss`` and ``CacheBusy``.
+#. The cache keeps its contract, with an answer only in the cycle after a
+   request and a fill after every ``CacheMiss`` and ``CacheBusy``.
 
 Errors
 ------
