@@ -244,8 +244,8 @@ are decided in M, on the state at the start of M.
         [``MemBase``, ``MemLimit``)
    4    An older fence of the thread has not passed                  ``LoadMiss``        None, parked (fence)
    5    The thread is careful, and an older store of the thread      ``LoadMiss``        None, parked (careful)
-        has not been presented or an older load of the thread has
-        not completed
+        has no address yet or an older load of the thread has not
+        performed (memory ordering chapter, Careful mode)
    6    The youngest overlapping older store covers part of the      ``LoadMiss``        None, parked (overlap)
         load's bytes
    7    The youngest overlapping older store covers every byte of    ``LoadHit``         Data of the store
@@ -262,43 +262,21 @@ no search. The read of a load that parks in M (rows 4 to 6) or that forwards
 (row 7) is still presented, and its answer is ignored. After ``LoadConflict``
 the load's entry stays allocated and the core presents the load again.
 
-Store search
-~~~~~~~~~~~~
+Store search and refetch
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-In M the load compares its 8-byte word and byte mask with every store of its
-thread that is older than the load, was presented before the load's M, has no
-exception and is not performed. A store that is committed but not performed
-is searched. A performed store is never a source, even before its entry is
-released, because a store of another thread may have written the same bytes
-after it. Of the stores whose bytes overlap the load's, the youngest decides
-(rows 6 and 7). Stores of other threads are never searched. An older store
-that has not been presented yet is passed over, so the load speculates, and
-the store's own search catches a wrong guess (see "Store port").
+The stores a load searches in M, and the cycle in which a store stops being a
+source, are given in the memory ordering chapter (Forwarding). A store with an
+exception holds no address and is never searched. The forwarded bytes are
+those of the store's ``data`` in their lane position. The load's bytes are then
+shifted down by the address offset within the word and extended as the
+instruction table gives.
 
-The forwarded bytes are those of the store's ``data`` in their lane position.
-The load's bytes are then shifted down by the address offset within the word
-and extended as the instruction table gives.
-
-Load marks and the load-queue search
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A load is reading from the end of its M, unless it parks in M, to the end of
-its W. It is performed from the end of a W in which it returns data (rows 7
-and 8) until it is released or killed. A load that parks or conflicts leaves
-both states at the end of its W, and its changed mark is cleared then. A load
-that faults (rows 2, 3 and 9) is never reading or performed.
-
-The changed mark of a load is set at the end of every cycle t in which the
-load is reading or performed, or in its M without parking, and one of the
-following names the load's line in t:
-
-* a write request of another thread on ``dc_write_o``, whatever its answer,
-* an invalidation on ``dc_inval_i``.
-
-A load that returns data (rows 7 and 8) carries ``refetch`` when, at the
-start of its M, a younger load of its thread on the same line is reading or
-performed and carries the changed mark. That younger load may hold an older
-value than this load returns.
+A load that returns data (rows 7 and 8) completes with ``refetch`` when its
+load-queue search in M finds a younger load of its thread on the same line
+with a changed mark (memory ordering chapter, Changed marks and the refetch of
+the older load). A load that faults (rows 2, 3 and 9) never holds a reading,
+performed or changed mark.
 
 Store port
 ----------
@@ -341,13 +319,9 @@ and one whose address (the 64-bit sum) lies outside [``MemBase``,
 ``MemLimit``) with cause 7, the misaligned cause first. It takes part in no search, and its entry is never sent to the cache.
 The core's trap flush later kills it.
 
-In M a store without an exception compares its word and mask with every load
-of its thread that is younger than the store and is reading or performed at
-the start of M. When one of them overlaps and did not forward from a store
-younger than this one, that load has read a stale value and the store
-completion carries ``refetch``. A parked load is not flagged, because it
-searches the store queue again when it executes again. A load in M in the
-same cycle sees this store in its own search and is not flagged either.
+In M a store without an exception searches the younger loads of its thread,
+and its completion carries ``refetch`` when it finds one that read a stale
+value (memory ordering chapter, Store search).
 
 Load status
 -----------
@@ -416,8 +390,9 @@ Parked loads
 ------------
 
 A parked load waits in its entry with one reason, the row of the outcome table
-that parked it last. It is ready in a cycle after that W when its reason has
-cleared by the start of the cycle:
+that parked it last. It leaves the pipeline at the end of that W. In this
+chapter a parked load is ready in a cycle after its W at whose start its
+reason has cleared:
 
 .. table:: Park reasons
 
@@ -425,22 +400,17 @@ cleared by the start of the cycle:
    Reason                 Cleared by
    =====================  =====================================================================
    Fence (row 4)          Every older fence of the thread has passed
-   Careful (row 5)        The thread is not careful, or every older store of the thread has
-                          been presented and every older load of the thread has completed
-   Overlap (row 6)        The store that decided row 6 is performed. An answer that performs
-                          it in the load's M or W counts
+   Careful (row 5)        The condition of row 5 no longer holds
+   Overlap (row 6)        The store that decided row 6 is performed
    Miss (row 10)          A fill of the load's line in its M or later
    Busy (row 11)          A fill of any line in the load's M or later
-   Conflict               A load that executes again from its entry and gets ``CacheConflict``
-                          is ready at once
+   Conflict               Nothing. A load that executes again from its entry and gets
+                          ``CacheConflict`` is ready from W+1
    =====================  =====================================================================
 
-The fence and careful reasons are conditions on the state of the queues and
-are evaluated again in every cycle, so the event that clears them can fall in
-any cycle, the load's M included. The other reasons are cleared by events,
-which are compared with the parked loads and with the loads in M and W, so an
-event between the read and the parking is never lost. A parked load is never
-ready before W+1.
+A reason can clear while the load is still in M or W, as the memory ordering
+chapter gives for each case (table "Events that meet on one entry"). The load
+is then ready from W+1.
 
 In every cycle in which no load is presented on ``load_i``, one ready parked
 load enters A, when one is ready. Threads take turns by a rotating pointer that
@@ -546,29 +516,15 @@ store is performed at the end of the cycle in which its write is answered
 Careful mode
 ------------
 
-A refetch can be caused by the same interleaving again after the micro-op is
-run again, so a thread that reports one runs in careful mode for a while.
-``careful_o[T]`` shows the mode of thread T, and it is the mode that row 5 of
-the outcome table reads in M.
+A thread that reports a refetch runs in careful mode for a while, so that the
+refetched micro-op executes without speculation. The states of the mode, the
+micro-op it records and its end marker are given in the memory ordering
+chapter (Careful mode). No other thread is affected.
 
-#. A completion of T with ``refetch`` on ``load_cpl_o``, ``late_cpl_o`` or
-   ``store_cpl_o`` in cycle W records its sequence number, and
-   ``careful_o[T]`` is high from W+1. When T is already careful, or when two
-   such completions come in one cycle, the oldest of the recorded micro-op and
-   the new ones is kept.
-#. A flush of T that kills the recorded micro-op starts the end of the mode. A
-   flush that leaves it alive changes nothing.
-#. After that flush, the mode ends when the first load or store that T
-   dispatches completes. ``careful_o[T]`` is low from the cycle after its
-   completion. If a flush kills that micro-op first, the next load or store
-   dispatched takes its place. A completion with ``refetch`` while the mode is
-   ending starts again at step 1.
-
-While T is careful, a load of T parks in M until every older store of T has
-been presented and every older load of T has completed. The micro-op that is
-run again after the refetch is then the first one dispatched after its flush,
-so it executes without speculation and the interleaving cannot repeat. No
-other thread is affected.
+``careful_o[T]`` is high in every cycle that begins with thread T armed or
+ending. It rises in the cycle after the W of the completion that reports the
+refetch, and falls in the cycle after the mode ends. Row 5 of the outcome
+table reads ``careful_o`` of the load's M cycle.
 
 Write error
 -----------
@@ -677,11 +633,9 @@ cycle. A store is ready to send in a cycle when, at its start:
 In every cycle in which a store is ready, the drain presents one write. It
 serves the first thread at or after a rotating pointer that has a store ready,
 and the pointer moves past that thread. The write carries the thread's oldest
-ready store together with every later committed store of the thread in the
-same word that comes before the next fence. Stores to other words between them
-are passed over. The mask is the union of their masks, and a byte written by
-several takes the value of the youngest. Merging is safe for the thread's own
-loads, because every load older than a committed store has already read.
+ready store merged with the stores that follow it, as the memory ordering
+chapter gives (Store order and merged writes). The mask is the union of their
+masks, and a byte written by several takes the value of the youngest.
 
 The answer in Q+1 applies to every store of the write:
 
@@ -697,9 +651,7 @@ Answer               Outcome
 ``CacheConflict``    The stores are ready again from Q+2
 ===================  =============================================================================
 
-A store that waits for a fill can be overtaken by younger stores of its thread
-to other words, because only overlapping stores must become visible in program
-order. One thread's waiting stores never hold back another thread's.
+One thread's waiting stores never hold back another thread's.
 
 A fence passes at the end of the first cycle at whose start it is committed
 and every older store of its thread is performed. It counts as passed from the
@@ -708,32 +660,21 @@ next cycle, for the loads and stores younger than it.
 When requests meet
 ------------------
 
-.. table:: Outcome of requests on one entry, line or port
+The meetings of a load, a store, a snoop, a fill and a cache answer on one
+entry or line in the same or adjacent cycles are decided by the models and
+given in the memory ordering chapter, in the table "Events that meet on one
+entry". The table below gives the other meetings.
+
+.. table:: Outcome of other requests on one entry, line or port
 
    =============================================  =============================================================
    Requests                                       Outcome
    =============================================  =============================================================
-   A load and a store of one thread in M in the   The load sees the store (row 6 or 7 when they overlap), and
-   same cycle                                     the store does not flag the load
-   A load in M one cycle before a store of its    The load does not see the store. The store sees the load as
-   thread in M                                    reading and flags it when they overlap
-   A load in M one cycle after a store of its     The load sees the store
-   thread in M
-   A store in M and a load of its thread in W     The store sees the load as reading. A load that then parks
-   that parks or conflicts                        in W is flagged all the same
-   A write request of another thread on a line    The read returns the data from before the write, and the
-   in a load's M                                  load is marked changed
-   The answer to a write of the load's own        The store is performed only at the end of that cycle, so the
-   thread in the load's M                         load still searches it and forwards from it (or parks on
-                                                  it), also when the answer is ``CacheError``
-   A fill of the load's line, or any fill, in     The load parks for a miss (or busy) answer and is ready from
-   its M or W                                     W+1
-   An invalidation of the load's line in its M    The load is marked changed, unless it parks in M. When it
-   or W                                           then parks in W the mark is cleared with it
-   A reason clearing in the load's M cycle        The load parks and is ready from W+1
-   (fence passed, older store presented, older
-   load completed, careful mode ended, store
-   performed)
+   A write of the load's own thread answered      As for ``CacheDone`` in the memory ordering chapter. The store
+   ``CacheError`` in the load's M                 is performed only at the end of that cycle, so the load still
+                                                  forwards from it (or parks on it)
+   A fill and an invalidation of one line in one  Both apply. The fill wakes, and the invalidation marks
+   cycle
    A flush and a dispatch of the same thread in   The flush applies to the dispatched slots too. A slot it kills
    one cycle                                      is not allocated, and the tails end at the first killed slot
    A flush and a commit of the same thread in     The commit applies first, so the micro-ops it commits
@@ -744,21 +685,10 @@ When requests meet
    A flush and a load executing again from its    The load is dropped in A, M or W and never completes. Its read
    entry                                          may still be presented, and the cycle of A is lost
    Flushes of two threads in one cycle            Both apply, independently
-   A flush of T and careful mode of T             Step 2 of careful mode uses the flush of F. A completion with
-                                                  ``refetch`` of a killed micro-op is not presented and records
-                                                  nothing
    Commit of a fence and the answer that          The fence passes at the end of the cycle after both have taken
    performs its last older store                  effect
    A release shown on ``release_o`` and a         Independent. The core spends a released credit one cycle
    dispatch in the same cycle                     after it is shown, so the dispatch takes other entries
-   Two completions of one thread with             The older micro-op is recorded
-   ``refetch`` in one cycle
-   A read and a fill of its line in one cycle     The cache answers as it chooses. A miss answer is then
-                                                  already woken
-   A fill and an invalidation of one line in one  Both apply. The fill wakes, and the invalidation marks
-   cycle
-   A write answered ``CacheMiss`` and a fill of   The stores are ready from Q+2
-   its line in Q or Q+1
    ``slot_req_o`` and no ready parked load in     The cycle stays empty
    t+2 (a flush killed it)
    =============================================  =============================================================
