@@ -244,8 +244,8 @@ are decided in M, on the state at the start of M.
         [``MemBase``, ``MemLimit``)
    4    An older fence of the thread has not passed                  ``LoadMiss``        None, parked (fence)
    5    The thread is careful, and an older store of the thread      ``LoadMiss``        None, parked (careful)
-        has no address yet or an older load of the thread has not
-        performed (memory ordering chapter, Careful mode)
+        has not been presented or an older load of the thread has
+        not performed (memory ordering chapter, Careful mode)
    6    The youngest overlapping older store covers part of the      ``LoadMiss``        None, parked (overlap)
         load's bytes
    7    The youngest overlapping older store covers every byte of    ``LoadHit``         Data of the store
@@ -316,8 +316,9 @@ stores bits 31:0. Every store is presented exactly once.
 
 A store whose address is not a multiple of its size completes with cause 6,
 and one whose address (the 64-bit sum) lies outside [``MemBase``,
-``MemLimit``) with cause 7, the misaligned cause first. It takes part in no search, and its entry is never sent to the cache.
-The core's trap flush later kills it.
+``MemLimit``) with cause 7, the misaligned cause first. It takes part in no
+search, and its entry is never sent to the cache. The core's trap flush later
+kills it.
 
 In M a store without an exception searches the younger loads of its thread,
 and its completion carries ``refetch`` when it finds one that read a stale
