@@ -656,7 +656,9 @@ One thread's waiting stores never hold back another thread's.
 
 A fence passes at the end of the first cycle at whose start it is committed
 and every older store of its thread is performed. It counts as passed from the
-next cycle, for the loads and stores younger than it.
+next cycle, for the loads and stores younger than it. Older fences do not
+enter the condition, so fences committed together with no store between them
+pass in the same cycle.
 
 When requests meet
 ------------------
