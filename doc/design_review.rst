@@ -401,7 +401,8 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - High
      - The late completion carries exception and refetch.
      - ``l3_corr_older_miss_write``, in which the older of two reads misses
-       and another thread writes the line between them, and ``litmus_corr``
+       and another thread writes the line between them, and ``litmus_corr``.
+       Ordering model (coherence of committed loads, misses included)
    * - L4
      - Another thread's store was answered done in the cycle an older load
        read the new data in M. The changed mark of the younger load, set on
@@ -424,7 +425,8 @@ M, load W, store M and the snoop compare at 3.125 ns.
        completed.
      - ``l5_refetch_young_mispredict``, with a younger mispredict between
        the refetch report and the refetch flush, and
-       ``target_refetch_progress``. Ordering model (liveness)
+       ``target_refetch_progress``. Pipeline model (bounded refetch reports
+       between two mispredicts)
    * - L6
      - A write answered with an error dropped the store without counting it
        as performed, so its entry, every younger store of the thread, its
