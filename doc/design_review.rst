@@ -422,7 +422,7 @@ M, load W, store M and the snoop compare at 3.125 ns.
      - Medium
      - Careful mode ends only after a flush that kills the recorded micro-op,
        once the first load or store dispatched after that flush has
-       completed.
+       performed.
      - ``l5_refetch_young_mispredict``, with a younger mispredict between
        the refetch report and the refetch flush, and
        ``target_refetch_progress``. Pipeline model (bounded refetch reports
