@@ -15,12 +15,13 @@ the interface chapter alone, without the RTL (cases 20 to 27). Cases 20 to 23
 were faults of the interface chapter, and the chapter and the guard now carry
 their fixes. Cases 24 to 27 held.
 
-The choice rule of the guard is checked for every limit from 1 to 255 by
-``dv/unit/rename/age_guard.sh``, which the unit test ``rename`` runs. It models
-the choice with four threads, and with two, whose eligibility, ROB minimum,
-micro-ops in flight and mode change freely at every choice. A SymbiYosys proof
-by induction (``age_guard_rule.sby``) holds the bounds for every limit at once,
-and an exhaustive search from reset (``age_guard_search.c``) gives the largest
+The choice rule of the guard is checked for every limit from 1 to 255 by a
+model of the choice with four threads, and with two, whose eligibility, ROB
+minimum, micro-ops in flight and mode change freely at every choice. A
+SymbiYosys proof by induction (``formal/age_guard_rule.sby``, run by ``make
+formal``) holds the bounds for every limit at once, and an exhaustive search
+from reset (``dv/unit/rename/age_guard_search.c``, run by
+``dv/unit/rename/age_guard.sh`` in the unit test ``rename``) gives the largest
 run for each limit. The assertion ``AgedOldestFirst`` of the dispatch unit
 checks the RTL against the rule in every simulation.
 

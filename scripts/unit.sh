@@ -86,11 +86,11 @@ for argument in "$@"; do
 done
 mkdir -p "$out"
 
-# Check the age guard's rule beside the builds when the whole rename unit runs
+# Search the age guard's rule beside the builds when the whole rename unit runs
 if [[ " $* " == *" rename "* ]]; then
   names+=(rename_rule)
   rm -f "$out/rename_rule.passed"
-  echo "unit: checking the age guard rule of rename"
+  echo "unit: searching the age guard rule of rename"
   (bash dv/unit/rename/age_guard.sh >"$out/rename_rule.log" 2>&1 && touch "$out/rename_rule.passed"
     tail -n 1 "$out/rename_rule.log") &
 fi

@@ -1,20 +1,17 @@
 #!/usr/bin/env bash
-# Search and prove the age guard's choice rule for every limit
+# Search the age guard's choice rule for every limit
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
 out=build/rename/age_guard
 search_last=${YSMT_AGE_SEARCH_LAST:-24}
-limit=${FORMAL_TIMEOUT:-1200}
 status=0
 
-# Check the tools
-for tool in gcc sby yosys yices-smt2 timeout; do
-  if ! command -v "$tool" >/dev/null; then
-    echo "age guard: $tool not found, FAILED"
-    exit 1
-  fi
-done
+# Check the compiler
+if ! command -v gcc >/dev/null; then
+  echo "age guard: gcc not found, FAILED"
+  exit 1
+fi
 
 rm -rf "$out"
 mkdir -p "$out"
@@ -48,19 +45,6 @@ run_search 4 1 255 static
 run_search 2 1 255 static
 run_search 2 1 255 any
 run_search 4 1 "$search_last" any
-
-# Prove the bounds for every limit at once, and reach them
-for task in prove cover; do
-  echo "age guard: sby $task"
-  cp dv/unit/rename/age_guard_rule.sby dv/unit/rename/age_guard_rule.sv "$out/"
-  (cd "$out" && timeout "$limit" sby -f age_guard_rule.sby "$task") >"$out/sby_$task.log" 2>&1
-  if ! grep -q 'DONE (PASS, rc=0)' "$out/sby_$task.log"; then
-    echo "age guard: sby $task FAILED, see $out/sby_$task.log"
-    status=1
-  else
-    grep 'Elapsed clock time' "$out/sby_$task.log" | sed 's/^.*summary: /age guard: '"$task"' /'
-  fi
-done
 
 if [ $status -eq 0 ]; then
   echo "age guard: passed"
