@@ -17,6 +17,10 @@ module ysmt_core_formal
 
   localparam int unsigned RowSeqW = SeqW - RobBankW;
 
+  // Groups and completions as the clusters see them
+  fe_uop_t [NumThreads-1:0][Width-1:0] fe_group;
+  cpl_t [NumCplPorts-1:0] cpl;
+
   // Rename to commit
   count_t [NumThreads-1:0] fe_accept;
   dispatch_t dispatch;
@@ -63,7 +67,7 @@ module ysmt_core_formal
       .rst_ni          (rst_ni),
       .fe_valid_i      (fe_valid_i),
       .fe_count_i      (fe_count_i),
-      .fe_group_i      (fe_group_i),
+      .fe_group_i      (fe_group),
       .fe_accept_o     (fe_accept),
       .thread_block_i  (thread_block),
       .rob_count_i     (rob_count),
@@ -101,7 +105,7 @@ module ysmt_core_formal
       .rob_free_rows_o (rob_free_rows),
       .rob_tail_room_o (rob_tail_room),
       .thread_block_o  (thread_block),
-      .cpl_i           (cpl_i),
+      .cpl_i           (cpl),
       .replay_apply_i  ('0),
       .mode_static_i   (1'b0),
       .miss_throttled_o(miss_throttled),
@@ -132,20 +136,56 @@ module ysmt_core_formal
     assume (rst_ni == !init_q);
   end
 
+  // Narrow the groups and completions for the partition proof
+  // With YSMT_NARROW_FRONT the groups read no sources, write only x0 to x3 and f0 to f3 and
+  // carry zero pc, instruction, predicted pc and cause, and a completion takes its thread and
+  // sequence number from the entry it names. Tied off here, the cut bits leave the netlist
+  // instead of reaching the solver as free inputs held by assumptions.
+  always_comb begin
+    fe_group = fe_group_i;
+    cpl = cpl_i;
+`ifdef YSMT_NARROW_FRONT
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int slot = 0; slot < Width; slot++) begin
+        fe_group[thread][slot].pc = '0;
+        fe_group[thread][slot].insn = '0;
+        fe_group[thread][slot].pred_npc = '0;
+        fe_group[thread][slot].cause = '0;
+        fe_group[thread][slot].src1_class = RegNone;
+        fe_group[thread][slot].src1 = '0;
+        fe_group[thread][slot].src2_class = RegNone;
+        fe_group[thread][slot].src2 = '0;
+        fe_group[thread][slot].dst = areg_t'(fe_group_i[thread][slot].dst[1:0]);
+      end
+    end
+    for (int port = 0; port < NumCplPorts; port++) begin
+      rob_row_t row;
+      row = cpl_i[port].rob_idx[RobIdxW-1:RobBankW];
+      cpl[port].thread = u_commit_recovery.u_rob.owner_thread_q[row];
+      cpl[port].seq = {u_commit_recovery.u_rob.owner_row_seq_q[row],
+                       cpl_i[port].rob_idx[RobBankW-1:0]};
+      cpl[port].target = '0;
+      cpl[port].cause = '0;
+      cpl[port].dst_class = RegNone;
+      cpl[port].dst = '0;
+    end
+`endif
+  end
+
   // Present well-formed groups, without the fields that only travel
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       assume (!fe_valid_i[thread] || (fe_count_i[thread] != '0 && fe_count_i[thread] <= Width));
       for (int slot = 0; slot < Width; slot++) begin
-        assume (fe_group_i[thread][slot].pc == '0);
-        assume (fe_group_i[thread][slot].insn == '0);
-        assume (fe_group_i[thread][slot].pred_npc == '0);
-        assume (fe_group_i[thread][slot].cause == '0);
-        assume (fe_group_i[thread][slot].src1_class != reg_class_e'(2'd3));
-        assume (fe_group_i[thread][slot].src2_class != reg_class_e'(2'd3));
-        assume (fe_group_i[thread][slot].dst_class != reg_class_e'(2'd3));
-        assume (fe_group_i[thread][slot].branch == (fe_group_i[thread][slot].uop_class == UopBranch));
-        assume (!fe_group_i[thread][slot].wfi || fe_group_i[thread][slot].serialize);
+        assume (fe_group[thread][slot].pc == '0);
+        assume (fe_group[thread][slot].insn == '0);
+        assume (fe_group[thread][slot].pred_npc == '0);
+        assume (fe_group[thread][slot].cause == '0);
+        assume (fe_group[thread][slot].src1_class != reg_class_e'(2'd3));
+        assume (fe_group[thread][slot].src2_class != reg_class_e'(2'd3));
+        assume (fe_group[thread][slot].dst_class != reg_class_e'(2'd3));
+        assume (fe_group[thread][slot].branch == (fe_group[thread][slot].uop_class == UopBranch));
+        assume (!fe_group[thread][slot].wfi || fe_group[thread][slot].serialize);
       end
     end
   end
@@ -157,25 +197,25 @@ module ysmt_core_formal
       rob_row_t row;
       logic [RowSeqW-1:0] row_seq;
       thread_t thread;
-      index = cpl_i[port].rob_idx;
+      index = cpl[port].rob_idx;
       row = index[RobIdxW-1:RobBankW];
-      thread = cpl_i[port].thread;
+      thread = cpl[port].thread;
       row_seq = u_commit_recovery.u_rob.owner_row_seq_q[row];
-      if (cpl_i[port].valid) begin
+      if (cpl[port].valid) begin
         assume (32'(thread) < NumThreads);
         assume (u_commit_recovery.u_rob.owner_valid_q[row]);
         assume (u_commit_recovery.u_rob.owner_thread_q[row] == thread);
-        assume (cpl_i[port].seq == {row_seq, index[RobBankW-1:0]});
-        assume (seq_t'(cpl_i[port].seq - u_commit_recovery.u_rob.head_q[thread]) <
+        assume (cpl[port].seq == {row_seq, index[RobBankW-1:0]});
+        assume (seq_t'(cpl[port].seq - u_commit_recovery.u_rob.head_q[thread]) <
                 seq_t'(u_commit_recovery.u_rob.tail_q[thread] - u_commit_recovery.u_rob.head_q[thread]));
         assume (!u_commit_recovery.u_rob.complete_q[index]);
-        assume (!cpl_i[port].mispredict || (port == int'(PortAluBr) &&
+        assume (!cpl[port].mispredict || (port == int'(PortAluBr) &&
                                             u_commit_recovery.u_rob.branch_q[index]));
-        assume (!cpl_i[port].refetch || port == int'(PortLoad) || port == int'(PortStore));
-        assume (cpl_i[port].target == '0);
-        assume (cpl_i[port].cause == '0);
+        assume (!cpl[port].refetch || port == int'(PortLoad) || port == int'(PortStore));
+        assume (cpl[port].target == '0);
+        assume (cpl[port].cause == '0);
         for (int other = port + 1; other < NumCplPorts; other++) begin
-          assume (!cpl_i[other].valid || cpl_i[other].rob_idx != index);
+          assume (!cpl[other].valid || cpl[other].rob_idx != index);
         end
       end
     end
