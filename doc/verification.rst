@@ -1096,9 +1096,10 @@ SymbiYosys proves the register and retire invariants on the two-thread build
 with eight spare registers per class (``YSMT_NUM_THREADS=2``,
 ``YSMT_INT_SPARE=8``, ``YSMT_FP_SPARE=8``), which has 71 integer and 72 FP
 physical registers. ``regs_partition`` also reduces the reorder buffer to two
-rows of four entries (``YSMT_ROB_ROWS=2``). The 24 checkpoints are kept,
-because no define sets their number. No other size is reduced. You run every
-proof with::
+rows of four entries (``YSMT_ROB_ROWS=2``) and narrows the front end of its
+harness (``YSMT_NARROW_FRONT``, see Rename and commit clusters). The 24
+checkpoints are kept, because no define sets their number. No other size is
+reduced. You run every proof with::
 
    make formal
 
@@ -1143,9 +1144,10 @@ top-level test, at the full size.
    ==========================  ==============================  ====================  ===============
    ``free_list_int``           ``ysmt_free_list``, integer     k-induction, depth 2  PASS
    ``free_list_fp``            ``ysmt_free_list``, FP          k-induction, depth 2  PASS
-   ``regs_partition:prove``    Rename and commit clusters,     Bounded, depth 4      Known failure,
+   ``regs_partition:prove``    Rename and commit clusters,     Bounded, depth 5      Known failure,
                                both register classes, two                            ``NOCOVER``
-                               reorder buffer rows
+                               reorder buffer rows, narrowed
+                               front end
    ``regs_partition:reach``    The same, covers of a commit    Cover, depth 9        PASS
                                release, a restore and a kill
    ``regs_partition:walk``     The same, cover of a walk-back  Cover, depth 9        PASS
@@ -1153,6 +1155,10 @@ top-level test, at the full size.
    ``retire_order:prove``      Rename and commit clusters      Bounded, depth 10     PASS
    ``retire_order:reach``      The same, covers of two retire  Cover, depth 10       PASS
                                groups of each thread
+   ``age_guard_rule:prove``    Model of the age guard's        k-induction, depth 1  PASS
+                               choice rule, four threads,
+                               every limit
+   ``age_guard_rule:cover``    The same, covers of the bounds  Cover, depth 16       PASS
    ==========================  ==============================  ====================  ===============
 
 .. table:: Properties and their twins
@@ -1190,6 +1196,29 @@ are distinct, a released or restored register is never free already, no
 register is both released and restored in one cycle, and a restore names one
 of the 24 checkpoints. The allocation masks are driven freely.
 
+Age guard rule
+~~~~~~~~~~~~~~
+
+``age_guard_rule`` proves the choice rule of the age guard for every limit
+from 1 to 255 at once. It checks a model of the rule in
+``formal/age_guard_rule.sv``, not the RTL, with four threads whose state (not
+eligible, eligible above its ROB minimum, or eligible under it) and mode
+change freely at every choice. The solver picks the limit in the first cycle
+and holds it. The model keeps the passes in a row of every thread under its
+ROB minimum, its counted cycles in a row and the rotating pointer, and asserts
+the bounds of the interface chapter: at most A + 3 passes in a row and at most
+three counted cycles in a row. Two helper invariants, that each pass after a
+thread is aged and each counted cycle use up one thread at least as old, make
+the induction close at depth 1 (``smtbmc yices``). The task ``cover`` reaches
+A + 2 passes under a limit of 3, and three counted cycles under limits of 1
+and 4, in steps 5, 4 and 7 of its 16.
+
+The exhaustive search from reset (``dv/unit/rename/age_guard_search.c``),
+which gives the longest run for each limit, stays in the unit test
+``rename`` (``dv/unit/rename/age_guard.sh``). The assertion
+``AgedOldestFirst`` of the dispatch unit checks the RTL against the rule in
+every simulation.
+
 Rename and commit clusters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1203,6 +1232,7 @@ engine as follows:
   cycle, with any classes, registers, branch, serializing, WFI and exception
   flags. A WFI is also serializing, ``branch`` is set exactly for
   ``UopBranch``, and pc, instruction, predicted next pc and cause are zero.
+  ``regs_partition`` narrows this further, as described below.
 * Execution: a completion may arrive on any port in any cycle for an entry
   that is live in its thread's window and not yet complete, at most once per
   entry in a cycle. A mispredict comes only on ALU/BR for a branch, a refetch
@@ -1258,6 +1288,30 @@ The proof reads both rows of the reduced reorder buffer. The checker also
 asserts that no row past the rows it reads is owned, which holds trivially
 here.
 
+``regs_partition`` is built with ``YSMT_NARROW_FRONT``, which ties off in the
+harness the fields of the groups and completions that move no register:
+
+* A micro-op reads no source (both source classes are ``RegNone``), because
+  sources only set readiness and poison, and no place of the partition
+  depends on them.
+* A destination is one of x0 to x3 or f0 to f3 (the upper three bits of
+  ``dst`` are zero). Three integer and four FP registers per thread still give
+  every collision inside a group of four, and every checkpoint, restore and
+  walk-back. The registers mapped to x4 to x31 and f4 to f31 at reset stay in
+  the maps, and the proof still checks every one of them.
+* The pc, instruction, predicted next pc and cause are zero as in the other
+  runs, but tied off instead of held by assumptions.
+* A completion takes its thread and sequence number from the reorder buffer
+  entry that it names, as the assumptions of the harness require in the other
+  runs, and carries no target, cause or destination.
+
+Tied off in the harness, these bits leave the netlist before the solver sees
+them. The cover tasks are built the same way, so they show that the four
+register events are reached under the same restrictions. The engine is
+``smtbmc --nomem yices``, which hands the checkpoint snapshot array to the
+solver as registers, and the script runs ``flatten`` and ``opt -full`` after
+``prep``.
+
 ``retire_order`` keeps per thread the sequence number that its next retired
 micro-op must have, starting from 0 after reset. Every retire group must start
 at that number, and the number then moves past the slots that retired an
@@ -1281,37 +1335,44 @@ Run                         Wall clock   Process time  Result
 ==========================  ===========  ============  ===================================
 ``free_list_int``           357 s        68 s          PASS
 ``free_list_fp``            358 s        65 s          PASS
-``regs_partition:prove``    1,298 s      200 s         Known failure, ``NOCOVER``
-                                                       (the depth-4 bound passed)
-``regs_partition:reach``    1,552 s      170 s         PASS, three covers in step 5
-``regs_partition:walk``     1,525 s      180 s         PASS, the cover in step 8
-``retire_order:prove``      1,248 s      164 s         PASS
-``retire_order:reach``      1,397 s      231 s         PASS, both covers in step 9
+``regs_partition:prove``    956 s        230 s         Known failure, ``NOCOVER``
+                                                       (the depth-5 bound passed)
+``regs_partition:reach``    606 s        152 s         PASS, three covers in step 5
+``regs_partition:walk``     628 s        155 s         PASS, the cover in step 8
+``retire_order:prove``      328 s        80 s          PASS
+``retire_order:reach``      177 s        112 s         PASS, both covers in step 9
+``age_guard_rule:prove``    535 s        106 s         PASS
+``age_guard_rule:cover``    3 s          0 s           PASS, three covers in steps 4 to 7
 ==========================  ===========  ============  ===================================
 
 The free-list rows come from ``make formal`` in the last full run of
-``.ci/run`` on six cores, beside the other CI targets. The cluster rows come
-from ``bash scripts/formal.sh`` with the named tasks, ``YSMT_JOBS`` of 2 or 3
-and ``FORMAL_TIMEOUT=3600`` under ``taskset -c 0-3``, on a machine whose eight
-cores were all busy (load average 30 to 40). The two cover tasks of
-``regs_partition`` were started under the default limit of 1,200 s and were
-let run past it, because the Yosys front end alone took about 20 minutes on
-that load. On such a load the wall-clock limit of 1,200 s fails the cluster
-runs. A later ``make formal`` with ``YSMT_JOBS=4`` under ``taskset -c 0-3``, at
-a load average of about 28, took 1,260 s of wall-clock time and exited 0 with
-11 runs passed and ``regs_partition:prove`` as its one known issue. The
-cluster runs took 342 s to 698 s each in it. ``make formal`` has not been
-timed on an idle machine since the cover tasks were added. The five cluster runs took 164 s to 231 s of process
-time each, against 145 s and 284 s for the two cluster proofs before.
+``.ci/run`` on six cores, beside the other CI targets. The other rows come
+from ``bash scripts/formal.sh`` with the named runs, on a machine whose eight
+cores were all busy with other builds (load average 18 to 28): the
+``regs_partition`` and ``age_guard_rule`` runs together with ``YSMT_JOBS=3``
+and ``FORMAL_TIMEOUT=2400``, then the two ``retire_order`` runs one at a time
+with ``FORMAL_TIMEOUT=3600``. On that load the Yosys front end of a cluster
+run took about ten minutes and step 4 of ``regs_partition:prove`` about five,
+and every run stayed under the default limit of 1,200 s, ``regs_partition:prove``
+with the least margin. On a nearly idle machine ``age_guard_rule:prove`` took
+48 s and the Yosys front end of a cluster run about 95 s. ``make formal`` as a
+whole has not been run since the age guard's proof and the narrowed front
+end were added. The last one, at a load average of about 28, took 1,260 s of
+wall-clock time and exited 0 with 11 runs passed and the depth-4
+``regs_partition:prove`` as its one known issue.
 
-``regs_partition:prove`` runs at depth 4, because deeper runs do not finish,
-and it is listed in ``formal/known_failures.list``. Depth 4 ends before the
-first group reaches the reorder buffer, so it holds none of the four register
-events and ``make formal`` reports it as ``NOCOVER``. It checks the partition
-only from reset through the first groups in R1 and R2. The partition of the
-full build under commits, restores, walk-backs and kills is checked by its
-twin ``RegisterPartition`` in every top-level test, not by a proof. These
-attempts to go deeper did not finish:
+``regs_partition:prove`` runs at depth 5 (steps 0 to 4), because deeper runs
+do not finish, and it is listed in ``formal/known_failures.list``. Step 4 is
+the first step with a dispatched group in the reorder buffer, so the proof
+checks the partition through renaming, the squash of an R2 group and the
+first reorder buffer entries, but it ends before the first commit release,
+restore and kill (step 5) and before the first walk-back step (step 8).
+``make formal`` therefore reports it as ``NOCOVER``. The partition of the full
+build under commits, restores, walk-backs and kills is checked by its twin
+``RegisterPartition`` in every top-level test, not by a proof. These attempts
+to go deeper did not finish. The first five were made without the narrowed
+front end; the others have it, and their times are wall-clock times at a load
+average of 12 to 28 on eight cores:
 
 ======================================================  ==================================
 Run                                                     Result
@@ -1322,12 +1383,39 @@ Two rows, ``bmc`` depth 10, ``yices``                   Step 4 undecided after 1
 Two rows, ``bmc`` depth 9, ``abc bmc3``                 Step 4 undecided after 9 min
 Two rows, k-induction depth 3, ``yices``                Base case passed, induction step
                                                         undecided after 22 min
+Narrowed, ``bmc`` depth 9, ``smtbmc --nomem yices``     Step 4 passed in 47 s, step 5
+                                                        undecided after 11 min
+Narrowed, ``bmc`` depth 9, ``smtbmc --nomem bitwuzla``  Reached step 4 after 94 s (yices
+                                                        35 s), stopped there
+Narrowed, ``bmc`` depth 9, ``abc bmc3``                 Step 4 undecided after 2 min
+Narrowed, ``bmc`` depth 9, ``btor btormc``              No run, ``btormc`` does not parse
+                                                        the model that Yosys writes
+Narrowed, three completion ports (ALU0, ALU/BR, LD),    Step 4 passed in 153 s, step 5
+``yices``                                               undecided after 4 min
+The same, integer registers only                        Step 4 passed in 37 s, step 5
+                                                        undecided after 11 min
+The same, FP registers only                             Step 4 passed in 22 s, step 5
+                                                        undecided after 3 min
+The same, integer only, age limit held at 16,           Step 4 passed in 52 s, step 5
+unwritten storage starting at zero                      undecided after 9 min
+The same, integer only, age limit held at 16, no        Step 5 undecided after 8 min
+mispredicts
+The same, integer only, age limit held at 16, no        Step 5 undecided after 3 min
+mispredicts, exceptions or refetches
+As the row with storage at zero, only register 63       Steps 5 and 6 passed in 25 s and
+checked                                                 2 min, step 7 undecided after 5 min
+As the row with storage at zero, only registers 1 to 3  Step 5 passed in 2.7 min, step 6
+checked                                                 undecided after 4 min
 ======================================================  ==================================
 
-Step 4 is the first step with a dispatched group in the reorder buffer. The
-k-induction run had no helper invariants, so even a finished step would most
-likely have returned a counterexample from an unreachable state. An inductive
-proof needs invariants that tie the free list to the allocation masks, the
+The narrowed front end turned step 4 from undecided into a pass, but no
+reduction moved step 5, the first step with a commit release, a restore and a
+kill, within reach of the whole property. Step 5 stays hard with only commits
+left, so the difficulty is not one of the recovery paths alone. Checking a
+slice of the registers helps most: with one register checked, each step took
+four to five times the one before, which still puts step 8 far past the time
+limit, and the 143 registers would need one run each. An inductive proof
+needs invariants that tie the free list to the allocation masks, the
 checkpoint snapshots and masks to the map tables, and the reorder buffer
 entries to the set of registers awaiting release. An assume-guarantee split,
 with the release and restore streams of the commit cluster as constrained
@@ -1472,8 +1560,9 @@ What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cluster proofs are bounded, ``retire_order`` at depth 10 and
-``regs_partition`` at depth 4 on a two-row reorder buffer. Depth 4 holds none
-of the commit releases, restores, walk-backs and kills. Neither proof covers
+``regs_partition`` at depth 5 on a two-row reorder buffer with a narrowed
+front end. Depth 5 holds none of the commit releases, restores, walk-backs
+and kills. Neither proof covers
 the issue queues, wakeups, load status, replay or the share registers. The checkpoint snapshots
 are checked only when a restore writes them back. The full-size build is
 checked only by the twins in the top-level tests.

@@ -82,7 +82,7 @@ known issue is a data corruption or a hang.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, and docutils on every chapter | yes |
 | `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster with the age guard's rule check, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
+| `make test` | Unit testbenches (free list, rename cluster with the exhaustive search of the age guard's rule, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
 | `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
 | `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
@@ -124,7 +124,8 @@ It took 3,411 s and failed in two places. The coverage report failed on a
 cover point whose named test is a listed known failure, which the report now
 prints as a known issue instead (run again on the same data, it passes). The
 unit tests failed on the age guard's rule check, whose sby proof reached its
-time limit of 1,200 s on that load (about 100 s on a quiet machine), so
+time limit of 1,200 s on that load (about 100 s on a quiet machine; the proof
+has since moved from the unit tests to `make formal`), so
 `make mutants`, which follows them, did not start and was run on its own
 afterwards (last row).
 
@@ -163,7 +164,7 @@ layout, the replay model, the verification plan and the design review table.
 | Passes of a thread under its ROB minimum before it is chosen, reset age limit | at most `RENAME_AGE` + 3 (19) | longest run 16, in `fairness_missing_dynamic`; longest wait in `mt_double_flush_last_reg_s22` 9 cycles (344 before the age guard) | `make test` (share block) |
 | Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,402 of 2,409), 99.5% of branches (2,723 of 2,737), no unit below 90% | `make coverage` |
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | 34 of 35 reached by their named tests; `share_static_aged` is reached only by `age_guard_static_switch_shares`, and its named test `age_guard_static_switch` is a listed known failure | `make coverage` |
-| Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 11 of 12 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the register partition's cover runs (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 4 and is a listed known failure (`NOCOVER`) | `make formal` |
+| Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 13 of 14 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the age guard's rule (k-induction, with its cover run), the register partition's cover runs on the narrowed front end (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 5 and is a listed known failure (`NOCOVER`); the age guard, register partition and retire order runs were last run with `bash scripts/formal.sh` naming them, the others in the last whole `make formal` | `make formal` |
 | Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and was proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` does not run), none waived | `make mutants` |
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
@@ -223,15 +224,18 @@ are listed in `dv/tests/known_failures.list` and below.
 - `make gate-x` checks idle inputs only. An unknown value that reaches an
   output later, under traffic, is not looked for.
 - `regs_partition`, the proof that every physical register is in exactly one
-  place, is bounded at depth 4 on a two-row reorder buffer. That depth ends
-  before the first group reaches the reorder buffer, so `make formal` reports
-  `regs_partition:prove` as `NOCOVER`, and it is listed in
-  `formal/known_failures.list`. Its cover runs reach a commit release, a
-  restore and a kill in step 5 and a walk-back step in step 8, but step 4 of a
-  deeper bounded run stayed undecided for 15 minutes with yices and 9 minutes
-  with abc, and a k-induction run without helper invariants did not finish.
-  The partition under commits, restores, walk-backs and kills is checked by
-  its twin `RegisterPartition` in every top-level test, not by a proof.
+  place, is bounded at depth 5 on a two-row reorder buffer, with a front end
+  narrowed to x0 to x3 and f0 to f3 and no sources. That depth holds the first
+  group in the reorder buffer but ends before the first commit release,
+  restore and kill, so `make formal` reports `regs_partition:prove` as
+  `NOCOVER`, and it is listed in `formal/known_failures.list`. Its cover runs
+  reach a commit release, a restore and a kill in step 5 and a walk-back step
+  in step 8, but step 5 of a deeper bounded run stayed undecided after 11
+  minutes with yices, for both classes and for the integer class alone, and a
+  k-induction run without helper invariants did not finish (verification
+  chapter, Rename and commit clusters). The partition under commits,
+  restores, walk-backs and kills is checked by its twin `RegisterPartition` in
+  every top-level test, not by a proof.
   `retire_order` is bounded at depth 10.
 - A write of `MODE` that turns static mode on in mid-traffic frees nothing:
   until the threads holding more than a quarter of a pool have freed it,
@@ -254,17 +258,14 @@ are listed in `dv/tests/known_failures.list` and below.
 - The rename cluster test checks eligibility one way only in its static age
   cases, because a choice reordered by the guard can fill a thread's quarter,
   and the test does not model the allowances.
-- The check of the age guard's rule in the rename unit test (an exhaustive
-  search and an sby proof by induction) has the formal time limit of 1,200 s.
-  On a machine loaded far beyond its cores the proof reached that limit and
-  the unit test failed; on a quiet machine the proof takes about 100 s.
 - `make mutants` takes the equivalence of row m30 from the table. The eqy
   proof of it (`scripts/mutants_prove.sh m30`) is not run by any make target
   in CI.
 - CI time on a quiet machine is not known for this tree, and no local
   `.ci/run` of it has passed from end to end. The last one had eight cores
   shared with layout runs and an engine synthesis (load average 30 to 45): its
-  unit tests failed on the time limit of the age guard's proof, its coverage
+  unit tests failed on the time limit of the age guard's proof (since moved
+  to `make formal`), its coverage
   report on the cover-point rule that main has since changed, and its
   `make mutants` did not start; run on its own, it had killed the 17 rows it
   had run when this was written (see Build and test). The mutant rows were not
