@@ -1406,10 +1406,14 @@ As the row with storage at zero, only register 63       Steps 5 and 6 passed in 
 checked                                                 2 min, step 7 undecided after 5 min
 As the row with storage at zero, only registers 1 to 3  Step 5 passed in 2.7 min, step 6
 checked                                                 undecided after 4 min
+As committed (narrowed, ``smtbmc --nomem yices``),      Step 4 passed in 2.6 min, step 5
+``bmc`` depth 6                                         undecided after 27 min
+The same, FP registers only                             Step 5 undecided after 32 min
+As committed, ``abc pdr``                               Undecided after 35 min (frame 4)
 ======================================================  ==================================
 
 The narrowed front end turned step 4 from undecided into a pass, but no
-reduction moved step 5, the first step with a commit release, a restore and a
+reduction or engine moved step 5, the first step with a commit release, a restore and a
 kill, within reach of the whole property. Step 5 stays hard with only commits
 left, so the difficulty is not one of the recovery paths alone. Checking a
 slice of the registers helps most: with one register checked, each step took
