@@ -1413,9 +1413,10 @@ As committed, ``abc pdr``                               Undecided after 35 min (
 ======================================================  ==================================
 
 The narrowed front end turned step 4 from undecided into a pass, but no
-reduction or engine moved step 5, the first step with a commit release, a restore and a
-kill, within reach of the whole property. Step 5 stays hard with only commits
-left, so the difficulty is not one of the recovery paths alone. Checking a
+reduction or engine moved step 5, the first step with a commit release, a
+restore and a kill, within reach of the whole property. Step 5 was still
+undecided after minutes with only commits left, so the difficulty is not one
+of the recovery paths alone. Checking a
 slice of the registers helps most: with one register checked, each step took
 four to five times the one before, which still puts step 8 far past the time
 limit, and the 143 registers would need one run each. An inductive proof
