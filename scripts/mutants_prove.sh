@@ -18,12 +18,13 @@ indent=$(sed -n "${found}p" "$file" | sed -E 's/^([[:space:]]*).*/\1/')
 NEW_LINE="$indent$new" LINE_NUMBER=$found perl -pe '$_ = "$ENV{NEW_LINE}\n" if $. == $ENV{LINE_NUMBER}' "$file" >"$out/gate.sv"
 echo "mutants_prove: $id changes $file line $found (drawn at line $line)"
 
-# Elaborate both sides as in synthesis and match them partition by partition
+# Elaborate both sides as in synthesis and match them partition by partition,
+# by Yosys SAT induction first and by sby where it does not decide
 for side in gold gate; do
   printf '[%s]\nread_slang -D SYNTHESIS -I ../../../rtl ../../../rtl/ysmt_pkg.sv %s.sv --top %s\nprep -top %s\n\n' \
     "$side" "$side" "$module" "$module"
 done >"$out/$id.eqy"
-printf '[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' >>"$out/$id.eqy"
+printf '[strategy simple]\nuse sat\ndepth 5\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n' >>"$out/$id.eqy"
 echo "mutants_prove: running eqy in $out"
 (cd "$out" && eqy -j "${EQY_JOBS:-2}" -f "$id.eqy" >eqy.log 2>&1)
 status=$?
