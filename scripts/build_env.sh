@@ -3,9 +3,10 @@
 # Use every core unless YSMT_JOBS is set
 export YSMT_JOBS=${YSMT_JOBS:-$(nproc)}
 
-# Compile unit models at -O0 in small files. At -Os their C++ takes about four
-# times longer, and a mutant's model then takes most objects from the cache.
-export YSMT_UNIT_OPT=${YSMT_UNIT_OPT:--O0}
+# Compile unit models at -O1 in small files, so that a mutant's model takes the
+# files it does not change from the cache. At -O1 the C++ takes about 1.5 times
+# as long as at -O0, and the rename cluster test runs eight times faster.
+export YSMT_UNIT_OPT=${YSMT_UNIT_OPT:--O1}
 export YSMT_UNIT_SPLIT=${YSMT_UNIT_SPLIT:---output-groups 0 --output-split 5000 --output-split-cfuncs 5000}
 
 # Cache the compiled C++, in the cache of the original tree for a mutant's copy
