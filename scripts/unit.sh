@@ -55,8 +55,9 @@ build_and_run() {
     describe "$unit" "$part"
     name=${unit}_${part//[:\/]/_} log=$out/${unit}_${part//[:\/]/_}.log
     echo "unit: running $unit:$part"
+    # Flush every line, so that a mutant run sees the first failure at once
     # shellcheck disable=SC2086
-    if "$out/$1/sim" $args ${YSMT_UNIT_ARGS:-} $(coverage_file "unit_$name") >"$log" 2>&1 &&
+    if stdbuf -oL "$out/$1/sim" $args ${YSMT_UNIT_ARGS:-} $(coverage_file "unit_$name") >"$log" 2>&1 &&
       grep -qE '^[0-9]+ passed, 0 failed$' "$log" && ! grep -qE '^[0-9]+ passed, [1-9]' "$log" &&
       coverage_written "unit_$name" >>"$log"; then
       touch "$out/$name.passed"
