@@ -15,6 +15,7 @@ mapfile -t rows < <(awk -F'\t' -v ids=" $* " '$1 ~ /^m[0-9]+$/ && (ids == "  " |
 [ ${#rows[@]} -gt 0 ] || { echo "mutants: ERROR: no row selected" && exit 1; }
 [ "$(cut -f9 "$table" | grep -cx waived)" -le 2 ] || { echo "mutants: ERROR: more than two rows are waived" && exit 1; }
 echo "mutants: ${#rows[@]} mutants, $jobs at a time, limit $limit s"
+mapfile -t equivalent < <(printf '%s\n' "${rows[@]}" | awk -F'\t' '$9 == "equivalent" {print $1}')
 if printf '%s\n' "${rows[@]}" | cut -f8 | grep -q '^top:' &&
   ! bash dv/scripts/install_spike.sh >"$out/install_spike.log" 2>&1; then
   echo "mutants: ERROR: Spike could not be installed, see $out/install_spike.log"
@@ -57,7 +58,7 @@ run_mutant() {
 
   # Stop a unit test at its first failure, because the rest cannot undo it
   if [[ $test == unit:* ]]; then
-    YSMT_JOBS=2 setsid bash "$dir/scripts/unit.sh" "${test#unit:}" >"$dir.log" 2>&1 &
+    YSMT_JOBS=1 setsid bash "$dir/scripts/unit.sh" "${test#unit:}" >"$dir.log" 2>&1 &
     pid=$!
     while kill -0 "$pid" 2>/dev/null && [ -z "$(first_line "$dir" "$failure")" ]; do
       [ $((SECONDS - begin)) -lt "$limit" ] || { status=124 && break; }
@@ -99,6 +100,31 @@ run_mutant() {
   echo "$verdict"
 }
 
+# Prove the rows that the table calls equivalent, beside the runs
+for id in "${equivalent[@]}"; do
+  rm -f "$out/$id.proved"
+  echo "mutants: $id: proving its equivalence"
+  (bash scripts/mutants_prove.sh "$id" >"$out/$id.prove.log" 2>&1 && touch "$out/$id.proved"
+    tail -n 1 "$out/$id.prove.log") &
+done
+
+# Run every unit test of the rows on the design in a copy of its own, so that a
+# row never meets a test that fails without it, and so that the compiler cache
+# holds the objects that the mutant copies do not change
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n 's/^unit://p' | sort -u)
+if [ ${#tests[@]} -gt 0 ]; then
+  rm -rf "$out/design"
+  mkdir -p "$out/design/build/tb"
+  cp -a rtl dv scripts Makefile "$out/design/"
+  echo "mutants: running ${#tests[@]} unit tests on the design"
+  if ! (cd "$out/design" && bash scripts/unit.sh "${tests[@]}") >"$out/design.log" 2>&1; then
+    grep -E 'FAILED|unknown' "$out/design.log"
+    echo "mutants: ERROR: the tests above fail on the design, see $out/design.log"
+    exit 1
+  fi
+  echo "mutants: every unit test passed on the design after $((SECONDS - started)) s"
+fi
+
 # Run the mutants, a few at a time, each leaving its verdict and time
 for row in "${rows[@]}"; do
   rm -f "$out/${row%%$'\t'*}".{result,time}
@@ -125,8 +151,11 @@ for row in "${rows[@]}"; do
   IFS=$'\t' read -r id file line _ _ _ _ test status _ <<<"$row"
   result=$(cat "$out/$id.result" 2>/dev/null || echo "not run: no verdict")
   kind=${result%%:*}
-  if [ "$result" = survived ] && [[ $status == equivalent || $status == waived ]]; then
+  if [ "$result" = survived ] && [ "$status" = waived ]; then
     kind=$status result="survived, $status in the table"
+  elif [ "$result" = survived ] && [ "$status" = equivalent ]; then
+    kind=$status result="survived, $status in the table and proved by scripts/mutants_prove.sh"
+    [ -f "$out/$id.proved" ] || kind=survived result="survived, its equivalence not proved, see $out/$id.prove.log"
   fi
   totals[$kind]=$((${totals[$kind]:-0} + 1))
   printf '%-4s  %-26s  %-30s  %4ss  %s\n' "$id" "$(basename "$file"):$line" "$test" \
