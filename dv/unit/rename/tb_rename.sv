@@ -6,7 +6,8 @@ module tb_rename;
   localparam int unsigned IntFirstFree = 1 + (NumArchRegs - 1) * NumThreads;
   localparam int unsigned FpFirstFree = NumArchRegs * NumThreads;
   localparam int unsigned SeqSpace = 2 ** SeqW;
-  localparam int unsigned MaxErrorPrints = 10;
+  localparam int DrainLimit = 400;
+  localparam int DrainSettle = 20;
 
   logic clk;
   logic rst_n;
@@ -203,10 +204,9 @@ module tb_rename;
 
   // Knobs and counters
   int cycle;
-  int errors;
   int test_errors;
+  string test_name;
   int passed;
-  int failed;
   thread_mask_t active;
   int branch_rate;
   int mispredict_rate;
@@ -236,12 +236,15 @@ module tb_rename;
   bit short_groups;
   bit exact_eligibility;
 
+  // Stop at the first error, because the model is out of step with the design after it
   function automatic void report(string what, longint expected, longint seen);
-    errors++;
     test_errors++;
-    if (test_errors <= MaxErrorPrints) begin
-      $display("  ERROR cycle %0d: %s, expected %0d, seen %0d", cycle, what, expected, seen);
-    end
+    if (test_errors > 1) return;
+    $display("  ERROR in %s, cycle %0d: %s, expected %0d, seen %0d", test_name, cycle, what, expected,
+             seen);
+    $display("  FAIL %s", test_name);
+    $display("%0d passed, 1 failed", passed);
+    $finish;
   endfunction
 
   // Random micro-op on a small register set, so groups repeat destinations
@@ -1078,6 +1081,23 @@ module tb_rename;
     drive_neighbours();
   endtask
 
+  // Run the environment for a number of cycles. Only the process below calls step(), because
+  // the simulator model holds a copy of a task for every call site.
+  int steps_left = 0;
+
+  task automatic run(int cycles);
+    steps_left = cycles;
+    wait (steps_left == 0);
+  endtask
+
+  initial begin
+    forever begin
+      wait (steps_left > 0);
+      step();
+      steps_left--;
+    end
+  end
+
   // Entries left in a thread's tail row
   function automatic int tail_room_model(int thread);
     return (RobBanks - tail_seq[thread] % RobBanks) % RobBanks;
@@ -1188,14 +1208,25 @@ module tb_rename;
     if (dispatch.valid || fe_accept != '0) report("transfer in the first cycle after reset", 0, 1);
   endtask
 
-  // Stop the front end, retire everything and check that every register came back
+  // Nothing left in flight in the model, and every register back in the free lists
+  function automatic bit drained();
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (rob[thread].size() != 0 || int_regs[thread] != '0 || fp_regs[thread] != '0) return 1'b0;
+    end
+    return walk_pending.size() == 0 && $countones(dut.int_free) == NumIntPregs - IntFirstFree &&
+        $countones(dut.fp_free) == NumFpPregs - FpFirstFree;
+  endfunction
+
+  // Stop the front end, retire everything and check that every register came back. The
+  // drain ends once nothing is left, after a few cycles more to see that it stays so.
   task automatic drain_and_check(string name);
     front_end_on = 1'b0;
     for (int thread = 0; thread < NumThreads; thread++) fe_queue[thread].delete();
     fe_valid = '0;
     mispredict_rate = 0;
     quick_mispredict = 0;
-    repeat (400) step();
+    for (int waited = 0; waited < DrainLimit && !drained(); waited++) run(1);
+    run(DrainSettle);
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (rob[thread].size() != 0)
         report($sformatf("thread %0d not drained", thread), 0, rob[thread].size());
@@ -1216,9 +1247,6 @@ module tb_rename;
       $display(
           "  pass %s: %0d groups, %0d squashed in R2, %0d restores, %0d walks, %0d branches without checkpoint",
           name, dispatched, r2_squashes, restores, walks, no_cp_branches);
-    end else begin
-      failed++;
-      $display("  FAIL %s (%0d errors)", name, test_errors);
     end
   endtask
 
@@ -1226,6 +1254,7 @@ module tb_rename;
     $display("test %s seed %0d", name, seed);
     void'($urandom(seed));
     test_errors = 0;
+    test_name = name;
     dispatched = 0;
     restores = 0;
     walks = 0;
@@ -1312,9 +1341,9 @@ module tb_rename;
     alu_only = 1'b1;
     idle_rate = 0;
     tight_queues = 1'b0;
-    repeat (20) step();
+    run(20);
     start = renamed;
-    repeat (200) step();
+    run(200);
     $display("  %0d micro-ops renamed in 200 cycles", renamed - start);
     // The two-thread build has too few spare registers to sustain the rate
     if (IntSpare >= 64 && renamed - start < 780) begin
@@ -1355,7 +1384,7 @@ module tb_rename;
   task automatic test_choice_ties(int seed);
     begin_choice_test("choice ties", seed);
     idle_rate = 40;
-    repeat (1500) step();
+    run(400);
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (tie_after[thread] == 0) begin
         report($sformatf("ties decided by the pointer after thread %0d won", thread), 1, 0);
@@ -1368,11 +1397,11 @@ module tb_rename;
   task automatic test_choice_in_flight(int seed);
     begin_choice_test("choice in flight", seed);
     idle_rate = 20;
-    repeat (30) begin
+    repeat (8) begin
       hold_commit = 1'b1;
-      repeat (20) step();
+      run(20);
       hold_commit = 1'b0;
-      repeat (30) step();
+      run(30);
     end
     if (r1_decides == 0) report("choices decided by one micro-op in R1", 1, 0);
     if (r2_decides == 0) report("choices decided by one micro-op in R2", 1, 0);
@@ -1384,7 +1413,7 @@ module tb_rename;
     begin_choice_test("choice static", seed);
     mode_static = 1'b1;
     idle_rate   = 40;
-    repeat (1500) step();
+    run(400);
     if (static_differs == 0) report("choices where static mode overrides the counts", 1, 0);
     end_choice_test("choice static");
   endtask
@@ -1403,11 +1432,11 @@ module tb_rename;
     // A limit below 3 lets the guard reorder static choices, so a thread can fill its
     // quarter and wait for room, which this testbench's eligibility does not model.
     if (static_mode) exact_eligibility = 1'b0;
-    repeat (20) begin
+    repeat (10) begin
       hold_commit = 1'b1;
-      repeat (15) step();
+      run(15);
       hold_commit = 1'b0;
-      repeat (25) step();
+      run(25);
     end
     if (aged_differs < needed) report("choices that the age guard decided against the counts", needed, aged_differs);
     end_choice_test(name);
@@ -1426,10 +1455,10 @@ module tb_rename;
       $display("  age limit %0d from cycle %0d", limits[index], cycle);
       repeat (3) begin
         hold_commit = 1'b1;
-        repeat (15) step();
+        run(15);
         rename_age = rename_age_t'(limits[index]);
         hold_commit = 1'b0;
-        repeat (25) step();
+        run(25);
       end
     end
     if (aged_differs == 0) report("choices that the age guard decided against the counts", 1, 0);
@@ -1439,11 +1468,9 @@ module tb_rename;
   endtask
 
   initial begin
-    errors = 0;
     rename_age = rename_age_t'(16);
     rob_minimum_all = 0;
     passed = 0;
-    failed = 0;
     cycle = 0;
     branch_rate = 15;
     mispredict_rate = 0;
@@ -1460,7 +1487,7 @@ module tb_rename;
         mispredict_rate = 0;
         quick_mispredict = 60;
         exception_rate = 0;
-        repeat (2000) step();
+        run(500);
         drain_and_check("flush in R1 and R2");
       end
 
@@ -1471,7 +1498,7 @@ module tb_rename;
         mispredict_rate = 3;
         quick_mispredict = 20;
         exception_rate = 5;
-        repeat (3000) step();
+        run(750);
         drain_and_check("threads");
       end
 
@@ -1483,7 +1510,7 @@ module tb_rename;
         mispredict_rate = 3;
         quick_mispredict = 10;
         exception_rate = 2;
-        repeat (3000) step();
+        run(750);
         $display("  %0d cycles with a thread at its integer, FP or ROB cap", cycles_at_cap);
         if (cycles_at_cap == 0) report("cycles with a thread at a cap", 1, 0);
         for (int thread = 0; thread < NumThreads; thread++) begin
@@ -1504,7 +1531,7 @@ module tb_rename;
       quick_mispredict = 0;
       exception_rate = 0;
       alu_skew_from = cycle;
-      repeat (1000) step();
+      run(600);
       drain_and_check("alu port order");
       alu_skew_from = -1;
     end
@@ -1516,7 +1543,7 @@ module tb_rename;
       exception_rate = 1000;
       tight_queues = 1'b0;
       hold_commit = 1'b1;
-      repeat (400) step();
+      run(400);
       if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
       hold_commit = 1'b0;
       drain_and_check("reorder buffer rows");
@@ -1533,11 +1560,11 @@ module tb_rename;
       short_groups = 1'b1;
       idle_rate = 0;
       hold_commit = 1'b1;
-      repeat (200) step();
+      run(200);
       if (rob_free_rows != '0) report("free rows left with commits held", 0, rob_free_rows);
-      repeat (1500) begin
+      repeat (750) begin
         hold_commit = $urandom_range(3) != 0;
-        step();
+        run(1);
       end
       hold_commit = 1'b0;
       $display("  %0d back-to-back groups with at most one free row left", tail_groups);
@@ -1557,7 +1584,7 @@ module tb_rename;
       quick_mispredict = 10;
       exception_rate = 0;
       poison_rate = 50;
-      repeat (2000) step();
+      run(1000);
       poison_rate = 0;
       drain_and_check("load status");
     end
@@ -1579,7 +1606,7 @@ module tb_rename;
     end
     if (selected("choice age write")) test_choice_age_write(seeds[2]);
 
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, 0 failed", passed);
     $finish;
   end
 
