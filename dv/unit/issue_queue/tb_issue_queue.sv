@@ -22,7 +22,6 @@ module tb_issue_queue_core
   localparam int RandomCycles = 4000;
   localparam int DrainLimit = 2000;
   localparam int WindowLimit = 200;
-  localparam int MaxReport = 10;
   // Status of a load is applied this many cycles after its select (S+5)
   localparam int ApplyDelay = LoadStatusDelay + 2;
   // Tags from here up stand for committed registers: always ready, never destinations
@@ -130,9 +129,9 @@ module tb_issue_queue_core
 
   // Test state
   int unsigned rng;
+  int unsigned seed;
   int cycle;
   int errors;
-  int reported;
   op_t ents[$];
   pend_t pend[$];
   tag_ref_t live_tags[$];
@@ -191,12 +190,14 @@ module tb_issue_queue_core
     return (c == RegFp) ? 1 : 0;
   endfunction
 
+  // Stop at the first mismatch, because the model is out of step with the queue after it
   function automatic void report(string what);
     errors++;
-    if (reported < MaxReport) begin
-      reported++;
-      $display("  MISMATCH cycle %0d: %s", cycle, what);
-    end
+    if (errors > 1) return;
+    $display("  MISMATCH queue %0d seed %0d, cycle %0d: %s", Queue, seed, cycle, what);
+    $display("  queue %0d: %0d passed, 1 failed", Queue, passed);
+    $display("%0d passed, 1 failed", passed);
+    $finish;
   endfunction
 
   function automatic int bus_of_port(port_e port, uop_class_e uop_class);
@@ -1162,8 +1163,8 @@ module tb_issue_queue_core
       int drained;
       int reset_at;
       rng = seeds[s];
+      seed = seeds[s];
       errors = 0;
-      reported = 0;
       stat_issued = 0;
       stat_freed = 0;
       stat_replayed = 0;
@@ -1179,19 +1180,18 @@ module tb_issue_queue_core
       apply_reset();
       stat_reset_dropped = 0;
       reset_at = RandomCycles / 4 + pick(RandomCycles / 2);
-      for (int c = 0; c < RandomCycles; c++) begin
-        if (c == reset_at) apply_reset();
-        run_cycle(1'b1);
-        if (c % 1000 == 999) begin
-          $display("  seed %0d: %0d cycles, %0d issued, %0d replayed, %0d errors", seeds[s], c + 1,
-                   stat_issued, stat_replayed, errors);
-        end
-      end
+      // Run the traffic and then the drain from one call site, because the model holds a copy
+      // of run_cycle for every call site
       drained = 0;
-      while ((ents.size() > 0 || pend.size() > 0 || load_recs.size() > 0) && drained < DrainLimit)
-      begin
-        run_cycle(1'b0);
-        drained++;
+      for (int c = 0; c < RandomCycles || (drained < DrainLimit &&
+           (ents.size() > 0 || pend.size() > 0 || load_recs.size() > 0)); c++) begin
+        if (c == reset_at) apply_reset();
+        run_cycle(c < RandomCycles);
+        if (c >= RandomCycles) drained++;
+        if (c < RandomCycles && c % 1000 == 999) begin
+          $display("  seed %0d: %0d cycles, %0d issued, %0d replayed", seeds[s], c + 1,
+                   stat_issued, stat_replayed);
+        end
       end
       if (ents.size() > 0) begin
         report($sformatf("%0d entries never issued", ents.size()));
