@@ -1251,7 +1251,7 @@ module tb_rename;
   endtask
 
   task automatic begin_test(string name, int seed, thread_mask_t threads);
-    $display("test %s seed %0d", name, seed);
+    $display("test %s seed %0d from cycle %0d", name, seed, cycle);
     void'($urandom(seed));
     test_errors = 0;
     test_name = name;
