@@ -100,14 +100,6 @@ run_mutant() {
   echo "$verdict"
 }
 
-# Prove the rows that the table calls equivalent, beside the runs
-for id in "${equivalent[@]}"; do
-  rm -f "$out/$id.proved"
-  echo "mutants: $id: proving its equivalence"
-  (bash scripts/mutants_prove.sh "$id" >"$out/$id.prove.log" 2>&1 && touch "$out/$id.proved"
-    tail -n 1 "$out/$id.prove.log") &
-done
-
 # Run every unit test of the rows on the design in a copy of its own, so that a
 # row never meets a test that fails without it, and so that the compiler cache
 # holds the objects that the mutant copies do not change
@@ -124,6 +116,14 @@ if [ ${#tests[@]} -gt 0 ]; then
   fi
   echo "mutants: every unit test passed on the design after $((SECONDS - started)) s"
 fi
+
+# Prove the rows that the table calls equivalent, beside the runs
+for id in "${equivalent[@]}"; do
+  rm -f "$out/$id.proved"
+  echo "mutants: $id: proving its equivalence"
+  (bash scripts/mutants_prove.sh "$id" >"$out/$id.prove.log" 2>&1 && touch "$out/$id.proved"
+    tail -n 1 "$out/$id.prove.log") &
+done
 
 # Run the mutants, a few at a time, each leaving its verdict and time
 for row in "${rows[@]}"; do

@@ -21,7 +21,7 @@ describe() {
     build=$1_$2
     [ "${BASH_REMATCH[1]}" = int ] || defines+=" +define+TB_FP"
     [ -z "${BASH_REMATCH[2]}" ] || defines+=" $small"
-  elif [[ $1:$2 =~ ^(regs:|rename:)(full|small)$ || $1:$2 =~ ^(rename:)(full|small)/([a-z0-9_]+)$ ]]; then
+  elif [[ $1:$2 =~ ^(regs:|rename:)(full|small)$ || $1:$2 =~ ^(rename:)(full|small)/([A-Za-z0-9_]+)$ ]]; then
     build=$1_${BASH_REMATCH[2]} args=${BASH_REMATCH[3]:++only=${BASH_REMATCH[3]}}
     [ "$1" = regs ] || args+=" +verilator+rand+reset+2"
     [ "${BASH_REMATCH[2]}" = full ] || defines+=" $small"
