@@ -840,6 +840,103 @@ in cycle 10,000. The other threads' retired instructions in cycles 11,000 to
 figure on a ``MEASURE`` line and also requires that thread 0 retires and misses
 in the second window and is miss-throttled at least once.
 
+Rename cluster and issue queue unit tests
+-----------------------------------------
+
+``scripts/unit.sh`` runs the unit testbenches in ``dv/unit``. The rename cluster
+test (``tb_rename``) and the issue queue test (``tb_issue_queue``) are random
+tests against a model of the unit's neighbors, and both stop at their first
+error, because the model is out of step with the design after it. They print
+the error with its test and cycle, the test's ``FAIL`` line and the final line
+``N passed, 1 failed``.
+
+The rename cluster test drives ``ysmt_rename_dispatch`` with a front end, a
+reorder buffer, wakeups, flushes, checkpoint restores and walk-backs from its
+model. It checks these in every cycle of every test:
+
+* the physical sources of every dispatched micro-op against the model's map,
+  and their ready bits against the wakeups and the earlier slots of the group
+* the pc order, the store index, the destination (never held, never ``x0``)
+  and the old destination of every slot
+* that nothing of a thread is taken behind its serializing micro-op, or in its
+  flush cycle, and never more than the front end presents
+* the thread chosen for R1 against the reference of the thread choice (counts
+  in flight, the pointer, static mode and the age guard with its bound of
+  passes)
+* that a group opens a reorder buffer row only when one is free, and writes no
+  more entries to a queue than it has free
+* the maps of every thread once a restore or walk-back has landed, and in the
+  shares test the caps and kept minimums of every thread
+
+Every test ends with the drain. The front end stops, and the drain runs until
+the model holds nothing and every register is back in its free list (at most
+400 cycles), and then 20 cycles more. Then no thread may hold a reorder buffer
+entry or a register, and both free lists must be full. The tests run in the
+full build and in the two-thread build with eight spare registers per class
+(``rename:full`` and ``rename:small``).
+
+.. table:: Tests of the rename cluster test
+
+   ========================  ======  ==============  ====================================================
+   Test                      Seeds   Cycles          What sets the length
+   ========================  ======  ==============  ====================================================
+   ``bandwidth``             1       20 + 200        One thread of independent ALU micro-ops must rename
+                                                     780 in 200 cycles (full build)
+   ``flush_in_R1_and_R2``    5       500             One thread, flushes while its younger groups sit in
+                                                     R1 and R2 (8 to 20 R2 squashes per seed at 500)
+   ``threads``               5       750             Every thread, random flushes, exceptions and
+                                                     branches without a checkpoint
+   ``shares``                5       750             Uneven shares, at least one cycle at a cap and 100
+                                                     micro-ops renamed by every thread
+   ``alu_port_order``        1       600             The loaded ALU port moves every 200 cycles, so each
+                                                     of the three ports is loaded once
+   ``reorder_buffer_rows``   1       400             Commits held until no row is left
+   ``reorder_buffer_tail``   1       200 + 750       At least 100 back-to-back groups of one thread with
+                                                     at most one free row left (237 at 750)
+   ``load_status``           1       1,000           Hits, misses and conflicts two cycles after an early
+                                                     wakeup
+   ``choice_ties``           1       400             A tie decided by the pointer after every thread
+   ``choice_in_flight``      1       8 x 50          Choices decided by a micro-op in R1 and one in R2
+   ``choice_static``         1       400             Choices where static mode overrides the counts
+   ``choice_age``            9       10 x 40         Choices decided by the age guard under limits 1 to 3,
+                                                     and in the full build a run of 16 passes under the
+                                                     reset limit
+   ``choice_age_write``      1       10 x 3 x 40     Ten limits, each written in mid-traffic and held
+                                                     for three rounds
+   ========================  ======  ==============  ====================================================
+
+The random tests were shortened to these lengths from 1.7 to 4 times as many
+cycles, and each drain from a fixed 400 cycles. At a quarter of the earlier
+lengths every test still passed in both builds, and the coverage data of each
+build hit exactly the lines and branches of the RTL that the earlier tests hit
+(1,461 and 1,460 of 1,484), so no cut cycle reached a line, a branch or a count
+that the shorter tests miss. The lengths were then set at a quarter, or at a
+half where a quarter leaves a count without margin or a case unseen: the tail
+test reached 117 of its 100 groups at a quarter, the age test under the reset
+limit saw a longest run of 15 passes, one short of the limit, the ALU port
+test needs its three windows of 200 cycles, and the load status test lost its
+only walk-back. The full configuration now runs 20,400 cycles, where it ran
+71,600, in 2.9 CPU seconds.
+
+The issue queue test runs ``ysmt_issue_queue`` in each of its four
+configurations (IQ0, IQ1, MQ and FQ), one after another, against a model of
+its entries, wakeups, load statuses, flushes, the divider and the replay
+throttle. Each configuration runs five seeds of 4,000 random cycles with a
+reset at a random cycle between 1,000 and 3,000, and then a drain of at most
+2,000 cycles. In every cycle it checks the micro-op selected on each port and
+its wakeup against the model's choice, that no thread with a ready entry waits
+four cycles or more, the free entries, the entries of each thread and the load
+of each port. After the drain every entry must have issued or been flushed or
+reset away, and the queue must be empty. Every seed must reach each of the
+queue's cover points (for example a poisoned bus kept, a cancel on a miss and
+on a conflict, a held entry returned and selected again, and a flush of a held
+and of a returned entry), and must see back-to-back issues, flushes, a full
+queue and, in IQ1, a divide. The 4,000 cycles are what these cover points need.
+The rarest of them, the flush of an entry returned by a load status, was
+reached only once in one of the 20 seeds, and at 2,000 cycles an FQ seed missed
+it, so the length was kept. The ``schedule`` part is a list of directed cases of
+the schedule cluster and was not changed.
+
 Mutants
 -------
 
@@ -848,13 +945,18 @@ the RTL, each with the test that must catch it. You run every row with::
 
    make mutants
 
-which CI starts once the unit tests have passed. ``scripts/mutants.sh`` copies
-``rtl``, ``dv`` and ``scripts`` into ``build/mutants/ID`` for each row, replaces
-the line there and runs the row's test in the copy, so the product files are
-never changed. ``MUTANTS_JOBS`` sets the mutants run at a time (``YSMT_JOBS``
-by default, each building with two jobs) and ``MUTANTS_TIMEOUT`` the
-wall-clock limit of one test in seconds (1800). Named rows can be run alone,
-for example ``bash scripts/mutants.sh m05 m10``.
+``scripts/mutants.sh`` first copies ``rtl``, ``dv`` and ``scripts`` into
+``build/mutants/design`` and runs there, on the design, every unit test that a
+row names. When one of them fails, no row is run and the target fails, because
+a mutant means nothing to a test that fails without it. For each row it then
+copies the tree into ``build/mutants/ID``, replaces the line there and runs the
+row's test in the copy, so the product files are never changed. Beside the
+runs it proves every row whose status is ``equivalent`` with
+``scripts/mutants_prove.sh`` (see Results), and a proof that fails or cannot
+run fails the target. ``MUTANTS_JOBS`` sets the rows run at a time
+(``YSMT_JOBS`` by default, each building with one job) and ``MUTANTS_TIMEOUT``
+the wall-clock limit of one test in seconds (1800). Named rows can be run
+alone, for example ``bash scripts/mutants.sh m05 m10``.
 
 A row's test is ``unit:NAME`` for the whole unit test or
 ``unit:NAME:PART,PART`` for some of its parts, which ``scripts/unit.sh`` takes
@@ -868,20 +970,58 @@ not exist stops the run, and the row is reported as not run.
 Keeping the runs short
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Most of a mutant's time is the Verilator build of its testbench, so the runs are
-kept short in four ways:
+A row's time is the Verilator run of its testbench, the compilation of the C++
+that the mutant changes and its test up to the first failure. In the last CI
+run of the earlier scripts, five rename rows took 1,590 s to 1,692 s each, two
+issue queue rows about 1,200 s, and m27 1,075 s although its test fails in
+cycle 18. The rows summed to about 18,000 s, for these reasons:
 
-* Each row builds and runs one configuration or testbench of its unit test, or
-  one run of the reorder buffer test, which kills it.
-* The unit models are written in small C++ files that are compiled one by one
-  (``YSMT_UNIT_SPLIT`` in ``scripts/build_env.sh``: ``--output-groups 0
-  --output-split 5000 --output-split-cfuncs 5000``). After ``make test-unit``
-  the compiler cache holds every object of the unchanged models, and a mutant
-  compiles only the files whose code its line changes. For a partition row of
-  the rename cluster test these were 6 of 51 files, 2.1 MB of 37 MB of C++.
+* The rows started side by side on an empty compiler cache, because
+  ``make coverage-unit`` builds its models with other flags. Every row compiled
+  its whole testbench.
+* The rename cluster testbench called its cycle task ``step()`` from 20 places.
+  Verilator copies a task into every call site, so the model was 84 MB of C++,
+  and Verilator took 112 s to write it.
+* A simulation printed into its log through a full buffer, so the runner saw
+  the first failure only when the test had ended. The reorder buffer run of m27
+  ran its 20,000 cycles, and a rename row ran all 33 tests of the full
+  configuration.
+* The unit models were compiled at ``-O0``, at which the rename cluster test
+  runs eight times slower than at ``-O1``.
+* Eight rows ran at a time with two build jobs each, beside the top-level
+  coverage run, so the rows shared the cores with far more processes than the
+  machine has.
+
+The runs are now kept short in these ways:
+
+* The runner runs every unit test of the rows on the design before the rows,
+  which fills the compiler cache with the objects that the rows share. A copy
+  finds them in the cache, because ``CCACHE_BASEDIR`` is the root of the tree
+  being built and Verilator writes no absolute path into the model.
+* The rename cluster testbench calls ``step()`` from one process, which the
+  tests start with ``run(N)``, and the issue queue testbench calls its cycle
+  task from one place. The rename model is 17 MB of C++ written in about 11 s,
+  and the issue queue model 38 MB instead of 45 MB.
+* ``scripts/unit.sh`` runs every simulation with line-buffered output
+  (``stdbuf -oL``), so the runner stops a test within two seconds of its first
+  failure line. The rename and issue queue testbenches also stop at their first
+  error.
+* The unit models are compiled at ``-O1`` in small files (``YSMT_UNIT_OPT`` and
+  ``YSMT_UNIT_SPLIT`` in ``scripts/build_env.sh``). The rename model takes 100
+  CPU seconds to compile at ``-O1`` and 63 at ``-O0``, but its full
+  configuration then runs in 12 s instead of 101 s.
+* Each row builds with one job, and ``MUTANTS_JOBS`` rows run side by side.
+* Each row runs the shortest test that kills it (Test of each row).
 * The mutated module alone is linted, as the top module, instead of the whole
   engine.
-* ``MUTANTS_JOBS`` rows run side by side.
+
+A mutant that changes only an expression leaves the header of the model's
+class as it is, and its row compiles only the files that hold the changed
+code. A mutant that removes logic or a signal, for example a condition held
+false, changes that header, which every file of the model includes, so its row
+compiles the whole model again. Row m06 (an operator swapped in the dispatch
+unit) took 31 s on a cache filled by the design, and row m13 (a condition held
+false) 102 s.
 
 Drawing the table
 ~~~~~~~~~~~~~~~~~
@@ -957,8 +1097,8 @@ count as a kill. A build error and a wall-clock time-out are not a kill, and
 the row is reported as not run with its reason. A unit test is stopped at the
 first failure it prints, because the rest of the run cannot change the verdict.
 The runner prints one line per row with its time and exits non-zero when a row
-survives without ``equivalent`` or ``waived`` in its status, or when a row
-could not run. It also stops when more than two rows are waived.
+survives without ``equivalent`` or ``waived`` in its status, when the proof of
+an ``equivalent`` row fails, or when a row could not run. It also stops when more than two rows are waived.
 
 Results
 ~~~~~~~
@@ -990,11 +1130,13 @@ output register). The reorder buffer rows test that was added for m21 stays in
 the rename cluster test.
 
 Row m30 writes a default that the following lines overwrite in full.
-``bash scripts/mutants_prove.sh m30`` elaborates the design and the mutant of
-``ysmt_recovery`` with slang and matches them with eqy, partition by partition.
-It proved all 668 partitions equivalent after the timing changes of the commit
-cluster, and ``rtl/ysmt_recovery.sv`` and the package have not changed since.
-The proof was not run again on this tree.
+``make mutants`` runs ``scripts/mutants_prove.sh m30`` in every run, beside the
+rows, and fails when the proof fails. The script elaborates the design and the
+mutant of ``ysmt_recovery`` with slang and matches them with eqy, partition by
+partition, first by Yosys SAT induction (depth 5) and by sby with bitwuzla
+(depth 2) where that does not decide. On this tree every one of the 668
+partitions was proved equivalent by SAT induction, in 71 CPU seconds. The same
+proof by sby alone took 25 minutes on a loaded machine.
 
 The third draw added rows to the units that had none, five control and five
 data rows, and the table was committed before any of them was run. Row m41
@@ -1043,51 +1185,25 @@ cycle 104 of the test, and the test passes on the design.
 Test of each row
 ~~~~~~~~~~~~~~~~
 
-The test in a row is the one that ran in the last run. A reorder buffer row
-runs one named run of the reorder buffer test (20,000 cycles and the drain), an
-issue queue row one of its two testbenches, a register row the full
-configuration, the free-list row the integer configuration, and a rename row
-the full configuration of the rename cluster test, whose 23 tests run until the
-first failure, or only the tests named after the slash. Row m40 ran against the
-whole rename cluster test in the first run of the third draw and keeps that
-test. Before, a dispatch row took 660 s to 810 s against the whole
-rename cluster test, most of it in building both configurations from scratch.
+Each row runs the shortest test that kills it, and its ``test`` column names
+exactly that test. The ``reason`` column of a row whose test was changed gives
+the test that it ran against before.
+
+* A reorder buffer row runs the named run of the reorder buffer test that fails
+  it in the fewest cycles. Each of these rows was run against all nine runs on
+  its own build. Most fail every run within a few hundred cycles, and rows m10,
+  m15 and m16 are caught only by the checks at the end of a run (cycle 23,006).
+* A rename row runs alone (``full/NAME``) the test of the full configuration
+  that it fails first, which the runner's line of a run of the whole
+  configuration names. The later tests of the configuration were not tried.
+  Rows m13, m35 and m41 keep the tests that were written for them.
+* An issue queue row runs one of its two testbenches, a register row the full
+  configuration and the free-list row the integer configuration.
 
 Run time
 ~~~~~~~~
 
-The rows of the last run were run with ``YSMT_JOBS=3`` and three mutants at a
-time on an eight-core machine shared with other builds, whose load average
-stayed between 40 and 67, in several runs of ``bash scripts/mutants.sh`` that
-partly overlapped. The figures are therefore far above those of an idle
-machine. The times of single rows, printed by the runner, were as follows
-(the runner of the first run of the third draw printed no times):
-
-==============================  ====  ================
-Test                            Rows  Time of one row
-==============================  ====  ================
-``unit:regs:full``              3     11 s to 12 s
-``unit:free_list:int``          1     88 s
-``unit:rob:RUN``                13    21 s to 179 s
-``unit:issue_queue:BENCH``      7     127 s to 1,424 s
-``unit:rename:...``             15    92 s to 1,608 s
-==============================  ====  ================
-
-The 24 rows of the register, free-list, reorder buffer and issue queue tests
-ran as one run, which took 2,455 s of wall-clock time and 2,392 CPU seconds
-(user and system time of ``/usr/bin/time``). Rows m24 and m37 were run again
-once the runner stopped at the first mismatch line, in 1,193 s and 275 s. The
-rename rows were not measured
-in CPU seconds. The parts of a rename row, measured on the design, are about 37
-CPU seconds for Verilator, the compilation of the changed files (2.1 MB of C++
-for a partition row) and at most 105 CPU seconds for the 22 tests of the full
-configuration, so about 120 CPU seconds per row is assumed. The reorder buffer
-tail test, added after these figures, took 4.1 CPU seconds in a run of its own. The whole table then
-needs about 4,300 CPU seconds after ``make test-unit``. This gives an estimate
-of 9 to 12 minutes on eight idle cores (``MUTANTS_JOBS=8``), where the longest
-row, m44 against the schedule testbench, sets the end, and about 36 minutes on
-two cores (``taskset -c 0,1`` with ``YSMT_JOBS=2``). Neither estimate was
-measured.
+RUNTIME_PLACEHOLDER
 
 Formal checks
 -------------

@@ -85,7 +85,7 @@ known issue is a data corruption or a hang.
 | `make test` | Unit testbenches (free list, rename cluster with the age guard's rule check, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
 | `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
 | `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
-| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
+| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`: every test that a row names run on the design, then every row run against its test in a copy of the tree, and the eqy proof of the row marked equivalent | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units (`make synth-<unit>`) and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
 | `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
@@ -99,10 +99,12 @@ entries (doc/synthesis.rst, Layout).
 The test command is `make lint elab coverage formal mutants`. The coverage
 runs are the test runs, so the suites do not run twice: their verdicts are
 those of `make test`, with the same known failures. `.ci/run` installs its
-packages and then runs these targets side by side: `make coverage-top`, the
-longest chain, beside `make lint`, `make elab` and `make formal` one after the
-other, and `make coverage-unit` followed by `make mutants`. The other targets
-run at a lower priority on the cores that the top-level tests leave idle.
+packages and then runs these targets side by side: `make coverage-top`, beside
+`make lint`, `make elab` and `make formal` one after the other, and
+`make coverage-unit` followed by `make mutants`. The other targets run at a
+lower priority on the cores that the top-level tests leave idle, and
+`make mutants` runs even when a unit test fails, because it runs its own tests
+on the design first.
 `make coverage-report` then merges the data of both suites and checks the
 targets. The machine must provide Verilator 5.052, Yosys with slang, slang,
 SymbiYosys with yices, bitwuzla and boolector, and Python 3.8 to 3.12 with
@@ -112,9 +114,10 @@ docutils and ccache from Debian and the ISA reference.
 Every script builds and runs with as many jobs as `nproc` gives, or
 `YSMT_JOBS`. When ccache is installed, the Verilator builds compile through it
 with the cache in `build/ccache`, which the mutant copies share. The unit
-testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
-default) into many small files, so that a mutant recompiles only the files its
-change touches.
+testbenches are compiled at `-O1` (`YSMT_UNIT_OPT`) into many small files, so
+that a mutant recompiles only the files its change touches. `make mutants`
+runs `YSMT_JOBS` rows at a time with one build job each (doc/verification.rst,
+Mutants).
 
 The last `.ci/run` from a clean clone with an empty HOME ran on the eight
 cores of a machine that four layout runs and an engine synthesis shared (load
@@ -164,7 +167,7 @@ layout, the replay model, the verification plan and the design review table.
 | Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,402 of 2,409), 99.5% of branches (2,723 of 2,737), no unit below 90% | `make coverage` |
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | 34 of 35 reached by their named tests; `share_static_aged` is reached only by `age_guard_static_switch_shares`, and its named test `age_guard_static_switch` is a listed known failure | `make coverage` |
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 11 of 12 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the register partition's cover runs (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 4 and is a listed known failure (`NOCOVER`) | `make formal` |
-| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and was proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` does not run), none waived | `make mutants` |
+| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived | `make mutants` |
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
@@ -258,9 +261,6 @@ are listed in `dv/tests/known_failures.list` and below.
   search and an sby proof by induction) has the formal time limit of 1,200 s.
   On a machine loaded far beyond its cores the proof reached that limit and
   the unit test failed; on a quiet machine the proof takes about 100 s.
-- `make mutants` takes the equivalence of row m30 from the table. The eqy
-  proof of it (`scripts/mutants_prove.sh m30`) is not run by any make target
-  in CI.
 - CI time on a quiet machine is not known for this tree, and no local
   `.ci/run` of it has passed from end to end. The last one had eight cores
   shared with layout runs and an engine synthesis (load average 30 to 45): its
