@@ -1019,9 +1019,9 @@ A mutant that changes only an expression leaves the header of the model's
 class as it is, and its row compiles only the files that hold the changed
 code. A mutant that removes logic or a signal, for example a condition held
 false, changes that header, which every file of the model includes, so its row
-compiles the whole model again. Row m06 (an operator swapped in the dispatch
-unit) took 31 s on a cache filled by the design, and row m13 (a condition held
-false) 102 s.
+compiles the whole model again. In the run below, row m06 (an operator
+swapped in the dispatch unit) took 29 s, and row m13 (a condition held false)
+113 s.
 
 Drawing the table
 ~~~~~~~~~~~~~~~~~
@@ -1203,7 +1203,32 @@ the test that it ran against before.
 Run time
 ~~~~~~~~
 
-RUNTIME_PLACEHOLDER
+Before these changes, the earlier scripts ran seven rows, one test kind each,
+alone (``MUTANTS_JOBS=1``, ``YSMT_JOBS=3``) on an empty compiler cache, as the
+rows of a CI run met it, while other builds kept the load average between 3
+and 14. After them, ``make mutants`` ran the whole table with ``YSMT_JOBS=3``,
+three rows at a time, under a load average of about 20 from other builds, so
+its row times are upper bounds. The design run took 568 s of that run.
+
+==========  ======================================  ========  ========
+Row         Test after the changes                  Before    After
+==========  ======================================  ========  ========
+m01         ``unit:regs:full``                      12 s      7 s
+m19         ``unit:free_list:int``                  20 s      42 s
+m27         ``unit:rob:headrace:83``                34 s      67 s
+m24         ``unit:issue_queue:issue_queue``        110 s     158 s
+m37         ``unit:issue_queue:schedule``           91 s      182 s
+m06         ``unit:rename:full/bandwidth``          175 s     29 s
+m13         ``unit:rename:full/alu_port_order``     201 s     113 s
+==========  ======================================  ========  ========
+
+In that run the 40 rows took 6 s to 190 s each and 2,228 s together, where
+the rows of the last CI run of the earlier scripts summed to about 18,000 s.
+The whole target took 1,434 s of wall-clock time and 2,594 CPU seconds. A row
+that compiles its whole model again is the longest: the schedule testbench's
+model is 45 MB of C++, because its cases call their tasks from many places,
+and its four rows took 22 s to 190 s. The times of ``make mutants`` on eight
+and on two cores are in the README (Build and test).
 
 Formal checks
 -------------

@@ -270,7 +270,7 @@ are listed in `dv/tests/known_failures.list` and below.
   had run when this was written (see Build and test). The mutant rows were not
   moved after the age guard changed the dispatch and partition units, and the
   runner finds each row by its text.
-- The scripts are 2,723 lines, against an aim of under 2,500.
+- The scripts are 2,759 lines, against an aim of under 2,500.
 - `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
   threads no restore fell in the cycle in which the walker picked a waiting
   thread. `walker_pick_cancelled_waiting` and its short variant reach a
