@@ -1106,12 +1106,11 @@ Results
 The table holds 40 rows. The first draw held 30, and the replay and share
 changes later rewrote the lines of m11, m21, m22 and m29, so those rows left
 the table as the rules require. The second draw added m31 to m34 and the third
-m35 to m44. In the last round of runs of ``bash scripts/mutants.sh`` every row
-ran against the test in its row: 38 rows were killed, m30 survived and is
-proved equivalent, and m35 survived and was waived. Row m35 was later run on
-its own against a test added for it and killed (see below), so 39 rows are
-killed and none is waived. The ``status`` and ``reason`` columns of the table
-give the verdict of every row and the history of its test.
+m35 to m44. In the last run of ``make mutants`` (Run time below) every row ran
+against the test in its row: 39 rows were killed, m30 survived and was proved
+equivalent in the same run, and none is waived. Row m35 had survived an earlier
+run and was waived until a test was added for it (see below). The ``status``
+and ``reason`` columns of the table give the verdict of every row and the history of its test.
 
 Sixteen rows of the first draw were killed by the test named at the draw. Five
 survived it and are killed by checks that were added for them. The reorder

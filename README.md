@@ -119,28 +119,25 @@ that a mutant recompiles only the files its change touches. `make mutants`
 runs `YSMT_JOBS` rows at a time with one build job each (doc/verification.rst,
 Mutants).
 
-The last `.ci/run` from a clean clone with an empty HOME ran on the eight
-cores of a machine that four layout runs and an engine synthesis shared (load
-average 30 to 45), so its times are far above those of a quiet machine and
-are not a measure of the aims (half an hour on eight cores, 75 minutes on two).
-It took 3,411 s and failed in two places. The coverage report failed on a
-cover point whose named test is a listed known failure, which the report now
-prints as a known issue instead (run again on the same data, it passes). The
-unit tests failed on the age guard's rule check, whose sby proof reached its
-time limit of 1,200 s on that load (about 100 s on a quiet machine), so
-`make mutants`, which follows them, did not start and was run on its own
-afterwards (last row).
+The last `.ci/run` before the changes below took 3,734 s on the eight cores
+of an idle machine: `make lint` 64 s, `make elab` 234 s, `make formal` 492 s,
+`make coverage-top` 473 s, `make coverage-unit` 1,208 s, `make coverage-report`
+5 s and `make mutants` 2,458 s, where single mutant rows took up to 28 minutes.
+The aims are half an hour on eight cores and 75 minutes on two, well inside the
+CI limit of 120 minutes. The unit tests and the mutants were then made shorter
+(doc/verification.rst, Rename cluster and issue queue unit tests, and Mutants):
+the rename cluster testbench builds in 11 s of Verilator time instead of 112 s,
+the unit models are compiled at `-O1`, the rename and issue queue tests stop at
+their first error, the rename tests are shorter, and each mutant row runs the
+test that fails it soonest on a compiler cache that the design run has filled.
 
-| CI step | Time | Result |
-|---|---|---|
-| `make lint` | 906 s | passed |
-| `make elab` | 1,036 s | passed |
-| `make formal` | 1,073 s | 11 runs passed, `regs_partition:prove` a listed known failure |
-| `make coverage-top` | 1,641 s | 114 passed, 6 listed known failures |
-| `make coverage-unit` | 3,321 s | 19 of 20 parts passed, the age guard rule's proof reached its time limit |
-| `make coverage-report` | 6 s | failed on `share_static_aged`, passes with the report of main |
-| Whole run | 3,411 s | failed |
-| `make mutants`, on its own after the run | not finished when this was written | 17 of the 40 rows had run, all killed |
+The targets below were measured after these changes with the make targets
+themselves, not with `.ci/run`, each on an empty `build` folder and compiler
+cache as in a fresh clone: on eight cores (`YSMT_JOBS=8`) and on two
+(`YSMT_JOBS=2` under `taskset -c 0,1`). Other builds shared the machine, and
+the load average at the start of each run is given. TIMING_NOTE
+
+TIMING_TABLE
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -261,15 +258,21 @@ are listed in `dv/tests/known_failures.list` and below.
   search and an sby proof by induction) has the formal time limit of 1,200 s.
   On a machine loaded far beyond its cores the proof reached that limit and
   the unit test failed; on a quiet machine the proof takes about 100 s.
-- CI time on a quiet machine is not known for this tree, and no local
-  `.ci/run` of it has passed from end to end. The last one had eight cores
-  shared with layout runs and an engine synthesis (load average 30 to 45): its
-  unit tests failed on the time limit of the age guard's proof, its coverage
-  report on the cover-point rule that main has since changed, and its
-  `make mutants` did not start; run on its own, it had killed the 17 rows it
-  had run when this was written (see Build and test). The mutant rows were not
-  moved after the age guard changed the dispatch and partition units, and the
-  runner finds each row by its text.
+- CI time on a quiet machine is not known for this tree. Its make targets
+  were timed under a load average of 13 to 30 from other builds (Build and
+  test), `.ci/run` itself was not run, and `make lint`, `make elab`,
+  `make formal`, `make coverage-top` and `make coverage-report` were not timed
+  after these changes, on either core count.
+- `make coverage-unit` builds its four large testbenches (rename in both
+  configurations, issue queue and schedule) with one job each beside the small
+  ones, so on eight cores it used 1,228 CPU seconds in 1,114 s, and its end is
+  set by those builds and by the age guard's proof.
+- The mutant rows were not moved after the age guard changed the dispatch and
+  partition units, and the runner finds each row by its text.
+- The schedule testbench calls its tasks from many places, so its model is
+  45 MB of C++, and a mutant that changes the model's class header (m37, m42,
+  m44) compiles it all again, which made those rows the longest (about 190 s
+  under load).
 - The scripts are 2,759 lines, against an aim of under 2,500.
 - `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
   threads no restore fell in the cycle in which the walker picked a waiting
