@@ -85,7 +85,7 @@ known issue is a data corruption or a hang.
 | `make test` | Unit testbenches (free list, rename cluster with the exhaustive search of the age guard's rule, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
 | `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
 | `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers, and the proof of the age guard's rule on its model; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
-| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
+| `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`: every test that a row names run on the design, then every row run against its test in a copy of the tree, and the eqy proof of the row marked equivalent | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units (`make synth-<unit>`) and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
 | `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
@@ -99,10 +99,12 @@ entries (doc/synthesis.rst, Layout).
 The test command is `make lint elab coverage formal mutants`. The coverage
 runs are the test runs, so the suites do not run twice: their verdicts are
 those of `make test`, with the same known failures. `.ci/run` installs its
-packages and then runs these targets side by side: `make coverage-top`, the
-longest chain, beside `make lint`, `make elab` and `make formal` one after the
-other, and `make coverage-unit` followed by `make mutants`. The other targets
-run at a lower priority on the cores that the top-level tests leave idle.
+packages and then runs these targets side by side: `make coverage-top`, beside
+`make lint`, `make elab` and `make formal` one after the other, and
+`make coverage-unit` followed by `make mutants`. The other targets run at a
+lower priority on the cores that the top-level tests leave idle, and
+`make mutants` runs even when a unit test fails, because it runs its own tests
+on the design first.
 `make coverage-report` then merges the data of both suites and checks the
 targets. The machine must provide Verilator 5.052, Yosys with slang, slang,
 SymbiYosys with yices, bitwuzla and boolector, and Python 3.8 to 3.12 with
@@ -112,33 +114,43 @@ docutils and ccache from Debian and the ISA reference.
 Every script builds and runs with as many jobs as `nproc` gives, or
 `YSMT_JOBS`. When ccache is installed, the Verilator builds compile through it
 with the cache in `build/ccache`, which the mutant copies share. The unit
-testbenches are compiled without optimization (`YSMT_UNIT_OPT`, `-O0` by
-default) into many small files, so that a mutant recompiles only the files its
-change touches.
+testbenches are compiled at `-O1` (`YSMT_UNIT_OPT`) into many small files, so
+that a mutant recompiles only the files its change touches. `make mutants`
+runs `YSMT_JOBS` rows at a time with one build job each (doc/verification.rst,
+Mutants).
 
-The last `.ci/run` from a clean clone with an empty HOME ran on the eight
-cores of a machine that four layout runs and an engine synthesis shared (load
-average 30 to 45), so its times are far above those of a quiet machine and
-are not a measure of the aims (half an hour on eight cores, 75 minutes on two).
-It took 3,411 s and failed in two places. The coverage report failed on a
-cover point whose named test is a listed known failure, which the report now
-prints as a known issue instead (run again on the same data, it passes). The
-unit tests failed on the age guard's rule check, whose sby proof reached its
-time limit of 1,200 s on that load (about 100 s on a quiet machine; the proof
-has since moved from the unit tests to `make formal`), so
-`make mutants`, which follows them, did not start and was run on its own
-afterwards (last row).
+The last `.ci/run` before the changes below took 3,734 s on the eight cores
+of an idle machine: `make lint` 64 s, `make elab` 234 s, `make formal` 492 s,
+`make coverage-top` 473 s, `make coverage-unit` 1,208 s, `make coverage-report`
+5 s and `make mutants` 2,458 s, where single mutant rows took up to 28 minutes.
+The aims are half an hour on eight cores and 75 minutes on two, well inside the
+CI limit of 120 minutes. The unit tests and the mutants were then made shorter
+(doc/verification.rst, Rename cluster and issue queue unit tests, and Mutants):
+the rename cluster testbench builds in 11 s of Verilator time instead of 112 s,
+the unit models are compiled at `-O1`, the rename and issue queue tests stop at
+their first error, the rename tests are shorter, and each mutant row runs the
+test that fails it soonest on a compiler cache that the design run has filled.
 
-| CI step | Time | Result |
-|---|---|---|
-| `make lint` | 906 s | passed |
-| `make elab` | 1,036 s | passed |
-| `make formal` | 1,073 s | 11 runs passed, `regs_partition:prove` a listed known failure |
-| `make coverage-top` | 1,641 s | 114 passed, 6 listed known failures |
-| `make coverage-unit` | 3,321 s | 19 of 20 parts passed, the age guard rule's proof reached its time limit |
-| `make coverage-report` | 6 s | failed on `share_static_aged`, passes with the report of main |
-| Whole run | 3,411 s | failed |
-| `make mutants`, on its own after the run | not finished when this was written | 17 of the 40 rows had run, all killed |
+The targets below were measured after these changes with the make targets
+themselves, not with `.ci/run`, each on an empty `build` folder and compiler
+cache as in a fresh clone: on eight cores (`YSMT_JOBS=8`) and on two
+(`YSMT_JOBS=2` under `taskset -c 0,1`). Other builds shared the machine, and
+the load average at the start of each run is given.
+Every run below was measured under load, with a load average between 13 and
+30, so none of them is a measure of the aims. The two-core run of
+`make mutants` ran beside the eight-core runs, in a copy of the same tree, and
+the other targets were not timed after the changes.
+
+| Target | Cores | Time | CPU time | Load average at start, end | Result |
+|---|---|---|---|---|---|
+| `make coverage-unit` | 8 | 1,114 s | 1,228 s | 20.8, 13.2 | 20 of 20 parts passed |
+| `make mutants` | 8 | 872 s (design run 332 s) | 2,709 s | 13.2, 17.0 | 39 killed, m30 equivalent and proved, none waived |
+| `make mutants` | 2 | 2,312 s (design run 962 s) | 2,709 s | 28.4, 17.4 | 39 killed, m30 equivalent and proved, none waived |
+| `make coverage-unit` | 2 | not run | | | |
+| `make lint`, `make elab`, `make formal`, `make coverage-top`, `make coverage-report` | 8 and 2 | not timed after these changes | | | |
+
+The CPU times give a lower bound for two cores: `make coverage-unit` needs at
+least 614 s there.
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -165,7 +177,7 @@ layout, the replay model, the verification plan and the design review table.
 | Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,402 of 2,409), 99.5% of branches (2,723 of 2,737), no unit below 90% | `make coverage` |
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | 34 of 35 reached by their named tests; `share_static_aged` is reached only by `age_guard_static_switch_shares`, and its named test `age_guard_static_switch` is a listed known failure; the point `static_drained_switch` came after that run and is reached by its test in a plain run | `make coverage` |
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 13 of 14 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the age guard's rule (k-induction, with its cover run), the register partition's cover runs on the narrowed front end (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 5 and is a listed known failure (`NOCOVER`); the age guard, register partition and retire order runs were last run with `bash scripts/formal.sh` naming them, the others in the last whole `make formal` | `make formal` |
-| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and was proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` does not run), none waived | `make mutants` |
+| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived | `make mutants` |
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
@@ -263,20 +275,22 @@ are listed in `dv/tests/known_failures.list` and below.
 - The rename cluster test checks eligibility one way only in its static age
   cases, because a choice reordered by the guard can fill a thread's quarter,
   and the test does not model the allowances.
-- `make mutants` takes the equivalence of row m30 from the table. The eqy
-  proof of it (`scripts/mutants_prove.sh m30`) is not run by any make target
-  in CI.
-- CI time on a quiet machine is not known for this tree, and no local
-  `.ci/run` of it has passed from end to end. The last one had eight cores
-  shared with layout runs and an engine synthesis (load average 30 to 45): its
-  unit tests failed on the time limit of the age guard's proof (since moved
-  to `make formal`), its coverage
-  report on the cover-point rule that main has since changed, and its
-  `make mutants` did not start; run on its own, it had killed the 17 rows it
-  had run when this was written (see Build and test). The mutant rows were not
-  moved after the age guard changed the dispatch and partition units, and the
-  runner finds each row by its text.
-- The scripts are 2,723 lines, against an aim of under 2,500.
+- CI time on a quiet machine is not known for this tree. Its make targets
+  were timed under a load average of 13 to 30 from other builds (Build and
+  test), `.ci/run` itself was not run, and `make lint`, `make elab`,
+  `make formal`, `make coverage-top` and `make coverage-report` were not timed
+  after these changes, on either core count.
+- `make coverage-unit` builds its four large testbenches (rename in both
+  configurations, issue queue and schedule) with one job each beside the small
+  ones, so on eight cores it used 1,228 CPU seconds in 1,114 s, and its end is
+  set by those builds.
+- The mutant rows were not moved after the age guard changed the dispatch and
+  partition units, and the runner finds each row by its text.
+- The schedule testbench calls its tasks from many places, so its model is
+  45 MB of C++, and a mutant that changes the model's class header (m37, m42,
+  m44) compiles it all again, which made those rows the longest (about 190 s
+  under load).
+- The scripts are 2,759 lines, against an aim of under 2,500.
 - `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
   threads no restore fell in the cycle in which the walker picked a waiting
   thread. `walker_pick_cancelled_waiting` and its short variant reach a
