@@ -51,7 +51,7 @@ class tb_core;
   // Settings
   int unsigned load_pct, fence_pct, hot_pct, delay_max, long_pct, long_min, long_max;
   int unsigned mispredict_permille, flush_all_pct, dispatch_pct, load_port_pct, store_port_pct;
-  int unsigned commit_cut_pct, commit_pct, misalign_pct, range_pct, young_flush_pct, oldest_first_pct, seq_gap;
+  int unsigned dispatch_min, commit_cut_pct, commit_pct, misalign_pct, range_pct, young_flush_pct, oldest_first_pct, seq_gap;
   string       only;
 
   // Loads and stores presented in each cycle, and the cache reads of the last cycles
@@ -111,6 +111,7 @@ class tb_core;
     store_port_pct = arg("store_port_pct", 90);
     commit_pct = arg("commit_pct", 90);
     commit_cut_pct = arg("commit_cut_pct", 10);
+    dispatch_min = arg("dispatch_min", 1);
     misalign_pct = arg("misalign_pct", 0);
     range_pct = arg("range_pct", 0);
     young_flush_pct = arg("young_flush_pct", 0);
@@ -143,7 +144,8 @@ class tb_core;
   endfunction
 
   // Fill in an op of kind at addr with its instruction, base and data
-  function void shape(tb_thread thread, tb_op op, access_e kind, paddr_t addr, int unsigned delay);
+  function void shape(tb_thread thread, tb_op op, access_e kind, paddr_t addr, int unsigned delay,
+                     logic [7:0] upper = '0);
     logic [11:0] imm;
     op.kind = kind;
     op.mem_kind = kind == KindFence ? MemFence : kind_is_load(kind) ? MemLoad : MemStore;
@@ -151,9 +153,10 @@ class tb_core;
     op.delay = delay;
     if (kind == KindFence) return;
     op.addr = addr;
+    op.full_addr = {upper, addr};
     op.mask = lane_mask(addr, op.size);
     imm = chance(20) ? 12'(rand_below(4096)) : 12'(rand_below(128) - 64);
-    op.base = xlen_t'(addr) - xlen_t'({{52{imm[11]}}, imm});
+    op.base = op.full_addr - xlen_t'({{52{imm[11]}}, imm});
     op.insn = encode(kind, imm, 5'(1 + rand_below(31)), 5'(rand_below(32)));
     if (op.is_load()) begin
       op.dst_class = (kind == KindFlw || kind == KindFld) ? RegFp : RegInt;
@@ -178,6 +181,7 @@ class tb_core;
     access_e kind;
     paddr_t addr;
     paddr_t hot;
+    logic [7:0] upper;
     op = new(thread.id, index);
     hot = cache.hot_base;
     case (thread.pattern)
@@ -215,19 +219,29 @@ class tb_core;
         shape(thread, op, KindLd, cache.spread_base + paddr_t'(index % 256 * LineBytes), rand_range(0, 2));
       end
       "hit_loads": shape(thread, op, KindLd, hot + paddr_t'(8 * (index % 4)), 0);
+      "forward": begin
+        if (index % 2 == 0) shape(thread, op, KindSd, hot + paddr_t'(8 * (index / 2 % 4)), 0);
+        else begin
+          kind = access_e'(rand_below(9));
+          shape(thread, op, kind, hot + paddr_t'(8 * (index / 2 % 4) + rand_below(8)) &
+                ~paddr_t'((1 << kind_size(kind)) - 1), rand_range(0, 2));
+        end
+      end
       default: begin
         kind = pick_kind();
         addr = cache.pick_addr(kind_size(kind), hot_pct);
         if (kind != KindFence && kind_size(kind) != Size1 && chance(misalign_pct))
           addr = addr | paddr_t'(1 + rand_below((1 << kind_size(kind)) - 1));
+        upper = '0;
         if (kind != KindFence && chance(range_pct)) begin
-          case (rand_below(3))
+          case (rand_below(4))
             0: addr = DefaultMemBase - paddr_t'(8 * (1 + rand_below(4)));
             1: addr = DefaultMemLimit + paddr_t'(8 * rand_below(4));
+            2: upper = 8'(1 + rand_below(255));
             default: addr = paddr_t'(8 * rand_below(64));
           endcase
         end
-        shape(thread, op, kind, addr, pick_delay());
+        shape(thread, op, kind, addr, pick_delay(), upper);
       end
     endcase
     return op;
@@ -267,7 +281,7 @@ class tb_core;
       op.killed = 1'b1;
       if (op.is_load()) thread.lq_used--;
       else thread.sq_used--;
-      if (op == thread.careful_op) thread.careful_after = null;
+      if (op == thread.careful_after) thread.careful_after = null;
     end
     if (first < thread.next) begin
       thread.lq_next = thread.prog[first].lq_idx;
@@ -403,7 +417,7 @@ class tb_core;
         continue;
       if (thread.lq_used == LqEntries) ev_lq_full = 1'b1;
       if (thread.sq_used == SqEntries) ev_sq_full = 1'b1;
-      width = rand_range(1, DispatchWidth);
+      width = rand_range(dispatch_min, DispatchWidth);
       count = 0;
       while (count < width && thread.next < thread.target) begin
         op = get_op(thread, thread.next);
@@ -529,12 +543,15 @@ class tb_core;
     end
   endfunction
 
+  // Record the oldest op reported for refetch; a report while the mode is ending starts it again
   function void refetch_report(tb_op op, int unsigned now);
     tb_thread thread;
     thread = threads[op.thread];
-    thread.careful_op = op;
-    thread.careful_after = null;
-    thread.careful_from = now + 1;
+    if (thread.careful_op == null || thread.careful_op.killed || op.index < thread.careful_op.index) begin
+      if (thread.careful_op == null || thread.careful_op.killed) thread.careful_from = now + 1;
+      thread.careful_op = op;
+      thread.careful_after = null;
+    end
     thread.refetch_report_cycle = now;
     if (op.is_store() && chance(young_flush_pct)) thread.young_flush_pending = 1'b1;
   endfunction
@@ -577,7 +594,7 @@ class tb_core;
           LoadConflict: begin
             threads[op.thread].conflicts++;
             ev_conflict = 1'b1;
-            if (!(read_req.exists(now - 1) && read_req[now - 1].valid && read_answer[now - 1] == CacheConflict &&
+            if (!op.killed && !(read_req.exists(now - 1) && read_req[now - 1].valid && read_answer[now - 1] == CacheConflict &&
                   read_req[now - 1].thread == thread_t'(op.thread) && read_req[now - 1].addr == op.addr)) begin
               conflict_without_answer++;
               ref_model.error(now, $sformatf("load %s answered conflict without a cache conflict answer",
@@ -625,9 +642,12 @@ class tb_core;
                                        op.name(), now - 2, store_cpl.valid, store_cpl.thread, store_cpl.seq));
       end else begin
         fault = ref_model.access_fault(op, cause);
-        if (store_cpl.rob_idx != op.rob_idx || store_cpl.dst_class != RegNone)
-          ref_model.error(now, $sformatf("store completion of %s: rob %0d class %0d", op.name(),
-                                         store_cpl.rob_idx, store_cpl.dst_class));
+        if (store_cpl.rob_idx != op.rob_idx || store_cpl.dst_class != RegNone || store_cpl.dst != '0 ||
+            store_cpl.data != '0 || (store_cpl.exception && store_cpl.refetch) ||
+            (!store_cpl.exception && store_cpl.cause != '0))
+          ref_model.error(now, $sformatf("store completion of %s: rob %0d class %0d dst %0d data %h refetch %0d cause %0d",
+                                         op.name(), store_cpl.rob_idx, store_cpl.dst_class, store_cpl.dst,
+                                         store_cpl.data, store_cpl.refetch, store_cpl.cause));
         if (store_cpl.exception != fault || (fault && store_cpl.cause != cause))
           ref_model.error(now, $sformatf("store %s completes with exception %0d cause %0d, expected %0d cause %0d",
                                          op.name(), store_cpl.exception, store_cpl.cause, fault, cause));
@@ -672,29 +692,35 @@ class tb_core;
     end
 
     // Careful mode held from a refetch report until the flush of that op and one performed op after it
+    ref_model.write_error_due.delete(now - 1);
     foreach (threads[t]) begin
       tb_thread thread;
       bit must;
       thread = threads[t];
       must = thread.careful_op != null && now >= thread.careful_from &&
              !(thread.careful_op.killed && thread.careful_after != null && thread.careful_after.completed &&
-               now > thread.careful_after.complete_cycle) &&
-             !(thread.careful_op.killed && thread.careful_after != null && thread.careful_after.killed);
+               now > thread.careful_after.complete_cycle);
       if (must && !careful[t])
         ref_model.error(now, $sformatf("thread %0d left careful mode while %s, reported for refetch, %s", t,
                                        thread.careful_op.name(), thread.careful_op.killed ?
-                                       "has no performed op dispatched after its flush" : "is alive"));
+                                       "has no completed op dispatched after its flush" : "is alive"));
+      if (!must && careful[t] && thread.careful_op != null && now > thread.careful_from) begin
+        ref_model.error(now, $sformatf("thread %0d still careful in the cycle after %s completed", t,
+                                       thread.careful_after.name()));
+      end
+      if (!must && thread.careful_op != null && now > thread.careful_from) thread.careful_op = null;
       if (careful[t] && !thread.careful_was && !(thread.careful_op != null &&
-                                                  now - thread.refetch_report_cycle <= 2))
+                                                  now == thread.refetch_report_cycle + 1))
         ref_model.error(now, $sformatf("thread %0d enters careful mode with no refetch report", t));
       if (careful[t] && thread.careful_op != null && !thread.careful_op.killed &&
           thread.mispredicts > 0 && thread.careful_op.index + 1 < thread.prog.size())
         ev_careful_held = 1'b1;
       thread.careful_was = careful[t];
       if (write_error[t]) ref_model.write_error_pulses[t]++;
-      if (ref_model.write_error_pulses[t] > ref_model.write_error_answers[t])
-        ref_model.error(now, $sformatf("thread %0d pulses write error %0d times for %0d error answers", t,
-                                       ref_model.write_error_pulses[t], ref_model.write_error_answers[t]));
+      if (write_error[t] != (ref_model.write_error_due.exists(now) && ref_model.write_error_due[now][t]))
+        ref_model.error(now, $sformatf("thread %0d write error output %0d, a write answered error in the last cycle %0d",
+                                       t, write_error[t], ref_model.write_error_due.exists(now) &&
+                                       ref_model.write_error_due[now][t]));
     end
   endfunction
 

@@ -19,6 +19,7 @@ class tb_ref;
   // Write error answers and pulses seen, per thread
   int unsigned write_error_answers[NumThreads];
   int unsigned write_error_pulses[NumThreads];
+  thread_mask_t write_error_due[int unsigned];
 
   // Figures for the report and the cover points
   int unsigned loads_checked, loads_forwarded, loads_partly_forwarded, merged_writes, stores_performed;
@@ -41,8 +42,9 @@ class tb_ref;
       cause = op.is_load() ? CauseLoadMisaligned : CauseStoreMisaligned;
       return 1'b1;
     end
-    last = longint'(op.addr) + (1 << op.size);
-    if (op.addr < DefaultMemBase || last > longint'(DefaultMemLimit)) begin
+    last = op.full_addr + (1 << op.size);
+    if (op.full_addr < xlen_t'(DefaultMemBase) || last > longint'(DefaultMemLimit) ||
+        op.full_addr > xlen_t'(DefaultMemLimit)) begin
       cause = op.is_load() ? CauseLoadAccess : CauseStoreAccess;
       return 1'b1;
     end
@@ -89,6 +91,11 @@ class tb_ref;
       op.value_note = $sformatf("completion of %s echoes rob %0d class %0d dst %0d, expected %0d %0d %0d",
                                 op.name(), cpl.rob_idx, cpl.dst_class, cpl.dst, op.rob_idx,
                                 op.dst_class, op.dst);
+      return;
+    end
+    if ((cpl.exception && (cpl.refetch || cpl.data != '0)) || (!cpl.exception && cpl.cause != '0)) begin
+      op.value_note = $sformatf("completion of %s: exception %0d cause %0d refetch %0d data %h",
+                                op.name(), cpl.exception, cpl.cause, cpl.refetch, cpl.data);
       return;
     end
 
@@ -284,12 +291,18 @@ class tb_ref;
       error(now, $sformatf("write of %s sent before its older fence %s passed", group[0].name(),
                            group[0].prev_fence.name()));
     merged = last + 1;
+    for (int g = last + 1; g < group.size(); g++)
+      if (group[g].commit_cycle < now)
+        error(now, $sformatf("write of thread %0d to word %h leaves out %s, committed before the write",
+                             thread, req.word, group[g].name()));
     if (answer == CacheDone || answer == CacheError) begin
       if (answer == CacheDone) id = cache.write_word(req.word, req.mask, req.data);
       else begin
         cache.write_count++;
         id = cache.write_count;
         write_error_answers[thread]++;
+        if (!write_error_due.exists(now + 2)) write_error_due[now + 2] = '0;
+        write_error_due[now + 2][thread] = 1'b1;
       end
       for (int g = 0; g <= last; g++) begin
         group[g].performed = 1'b1;
@@ -336,5 +349,6 @@ class tb_ref;
     foreach (committed[t]) committed[t].delete();
     clear_chains();
     foreach (wrote_last[t]) wrote_last[t] = 1'b0;
+    write_error_due.delete();
   endfunction
 endclass

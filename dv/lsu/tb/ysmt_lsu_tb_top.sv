@@ -382,6 +382,9 @@ module ysmt_lsu_tb_top;
                  core.threads[2].late_completions + core.threads[3].late_completions);
         if (core.late_waits_max > 40) fail_now($sformatf("a ready parked load waited %0d cycles", core.late_waits_max));
       end
+      "latency": begin
+        if (ref_model.loads_forwarded == 0) fail_now("no load was forwarded, so the test did not test its target");
+      end
       "refetch": begin
         $display("[lsu_tb] target progress under refetch: thread 0 committed %0d ops with %0d refetch flushes",
                  core.threads[0].committed_ops, core.threads[0].refetches);
