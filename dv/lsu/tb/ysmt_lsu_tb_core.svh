@@ -17,8 +17,8 @@ class tb_thread;
   int unsigned start_cycle;
   bit          active;
   bit          flushed_now;
-  int unsigned commit_loads_cycle;
-  int unsigned commit_loads;
+  int unsigned commit_loads[int unsigned];
+  bit          young_flushed;
 
   // Careful mode that the thread must show, after a refetch report
   tb_op        careful_op;
@@ -279,6 +279,7 @@ class tb_core;
     for (int unsigned i = first; i < thread.next; i++) begin
       op = thread.prog[i];
       op.killed = 1'b1;
+      op.kill_cycle = now + 1;
       if (op.is_load()) thread.lq_used--;
       else thread.sq_used--;
       if (op == thread.careful_after) thread.careful_after = null;
@@ -342,6 +343,7 @@ class tb_core;
         // Mispredict younger than the op reported for refetch, before its refetch flush
         flush(threads[t], threads[t].careful_op.index + 1, 1'b0, 1'b1, now);
         threads[t].young_flush_pending = 1'b0;
+        threads[t].young_flushed = 1'b1;
         threads[t].mispredicts++;
         count++;
       end else if (chance_permille(mispredict_permille)) begin
@@ -392,8 +394,7 @@ class tb_core;
       if (loads + stores == 0) continue;
       commit_next = '{valid: 1'b1, thread: thread_t'(t), loads: commit_count_t'(loads),
                       stores: commit_count_t'(stores)};
-      thread.commit_loads = loads;
-      thread.commit_loads_cycle = now + 1;
+      thread.commit_loads[now + 1] = loads;
       if (thread.flushed_now) ev_flush_commit = 1'b1;
       break;
     end
@@ -424,8 +425,8 @@ class tb_core;
         if (op.is_load() && thread.lq_used == LqEntries) break;
         if (!op.is_load() && thread.sq_used == SqEntries) break;
         op.seq = thread.seq_next;
-        if (thread.seq_next > seq_t'(thread.seq_next + 1 + rand_below(seq_gap))) ev_seq_wrap = 1'b1;
         thread.seq_next = thread.seq_next + 1 + seq_t'(rand_below(seq_gap));
+        if (thread.seq_next < op.seq) ev_seq_wrap = 1'b1;
         op.lq_idx = thread.lq_next;
         op.sq_idx = thread.sq_next;
         op.rob_idx = rob_idx_t'(rand_below(256));
@@ -487,7 +488,6 @@ class tb_core;
       load_next = '{valid: 1'b1, thread: thread_t'(op.thread), seq: op.seq, rob_idx: op.rob_idx,
                     lq_idx: op.lq_idx, sq_idx: op.sq_idx, dst_class: op.dst_class, dst: op.dst,
                     insn: op.insn, base: op.base};
-      if (op.killed) ev_killed_presented = 1'b1;
     end
     candidates.delete();
     foreach (threads[t]) begin
@@ -571,6 +571,7 @@ class tb_core;
     if (op != null) begin
       load_at.delete(now - 2);
       op.in_port = 1'b0;
+      if (op.killed && op.kill_cycle == op.present_cycle) ev_killed_presented = 1'b1;
       if (!status.valid || status.thread != thread_t'(op.thread) || status.seq != op.seq) begin
         ref_model.error(now, $sformatf("load %s presented in cycle %0d: status valid %0d thread %0d seq %0d",
                                        op.name(), now - 2, status.valid, status.thread, status.seq));
@@ -670,7 +671,8 @@ class tb_core;
     // Releases: loads in the cycle after their commit, stores once performed in order
     foreach (threads[t]) begin
       int unsigned expected_loads;
-      expected_loads = threads[t].commit_loads_cycle == now - 1 ? threads[t].commit_loads : 0;
+      expected_loads = threads[t].commit_loads.exists(now - 1) ? threads[t].commit_loads[now - 1] : 0;
+      threads[t].commit_loads.delete(now - 1);
       if (releases[t].loads != lq_count_t'(expected_loads))
         ref_model.error(now, $sformatf("thread %0d releases %0d loads, %0d committed in the last cycle", t,
                                        releases[t].loads, expected_loads));
@@ -712,9 +714,9 @@ class tb_core;
       if (careful[t] && !thread.careful_was && !(thread.careful_op != null &&
                                                   now == thread.refetch_report_cycle + 1))
         ref_model.error(now, $sformatf("thread %0d enters careful mode with no refetch report", t));
-      if (careful[t] && thread.careful_op != null && !thread.careful_op.killed &&
-          thread.mispredicts > 0 && thread.careful_op.index + 1 < thread.prog.size())
+      if (careful[t] && thread.careful_op != null && !thread.careful_op.killed && thread.young_flushed)
         ev_careful_held = 1'b1;
+      if (thread.careful_op == null || thread.careful_op.killed) thread.young_flushed = 1'b0;
       thread.careful_was = careful[t];
       if (write_error[t]) ref_model.write_error_pulses[t]++;
       if (write_error[t] != (ref_model.write_error_due.exists(now) && ref_model.write_error_due[now][t]))
@@ -724,18 +726,15 @@ class tb_core;
     end
   endfunction
 
-  // Progress: the wait of a parked load from its wake to its execution again
-  int unsigned ready_since[tb_op];
-
+  // Progress: the wait of a parked load from the cycle it is ready to its entry into A
   function void measure_late(tb_op op, int unsigned now);
     int unsigned exec;
     int unsigned from;
     exec = now - 2;
-    if (ready_since.exists(op)) begin
-      from = ready_since[op];
+    if (op.wake_cycle != Never) begin
+      from = op.wake_cycle + 1;
       if (threads[op.thread].last_late_exec + 1 > from) from = threads[op.thread].last_late_exec + 1;
       if (exec > from && exec - from > late_waits_max) late_waits_max = exec - from;
-      ready_since.delete(op);
     end
     threads[op.thread].last_late_exec = exec;
   endfunction
@@ -747,7 +746,7 @@ class tb_core;
     foreach (threads[t]) begin
       for (int unsigned i = threads[t].head; i < threads[t].next; i++) begin
         op = threads[t].prog[i];
-        if (op.is_load() && op.parked && op.line() == fill.line && !ready_since.exists(op)) ready_since[op] = now;
+        if (op.is_load() && op.parked && op.line() == fill.line && op.wake_cycle == Never) op.wake_cycle = now;
       end
     end
   endfunction
@@ -830,10 +829,10 @@ class tb_core;
 
   // Decide every core input of the next cycle
   function void decide(int unsigned now);
+    decide_ports(now);
     decide_flushes(now);
     decide_commit(now);
     decide_dispatch(now);
-    decide_ports(now);
     eager_load = eager;
     eager = 1'b0;
   endfunction
@@ -844,7 +843,6 @@ class tb_core;
     load_at.delete();
     store_at.delete();
     slot_at.delete();
-    ready_since.delete();
     last_slot_req = Never;
     foreach (threads[t]) begin
       thread = threads[t];
@@ -863,7 +861,8 @@ class tb_core;
       thread.careful_after = null;
       thread.careful_was = 1'b0;
       thread.young_flush_pending = 1'b0;
-      thread.commit_loads = 0;
+      thread.commit_loads.delete();
+      thread.young_flushed = 1'b0;
     end
     ref_model.reset();
     ref_model.write_error_answers = '{default: 0};

@@ -37,6 +37,8 @@ class tb_op;
   bit          committed;
   bit          trapped;
   int unsigned present_cycle;
+  int unsigned kill_cycle;
+  int unsigned wake_cycle;
   int unsigned presentations;
   int unsigned complete_cycle;
   int unsigned commit_cycle;
@@ -70,6 +72,7 @@ class tb_op;
     prev_fence = null;
     write_id = Unresolved;
     pass_cycle = Never;
+    wake_cycle = Never;
     perform_cycle = Never;
   endfunction
 

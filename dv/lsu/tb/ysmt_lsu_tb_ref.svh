@@ -126,7 +126,7 @@ class tb_ref;
     for (int i = int'(op.index) - 1; i >= 0; i--) begin
       store = prog[i];
       if (store == null || store.released) break;
-      if (!store.is_store() || store.word() != op.word()) continue;
+      if (!store.is_store() || store.trapped || store.word() != op.word()) continue;
       for (lane = 0; lane < WordBytes; lane++) begin
         if (!op.mask[lane] || found[lane] || !store.mask[lane]) continue;
         found[lane] = 1'b1;
