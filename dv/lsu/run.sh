@@ -42,7 +42,7 @@ if [ -x "$binary" ] && [ -z "$(find rtl/lsu/ysmt_lsu.f $sources rtl/ysmt_assert.
 else
   log "building the testbench into $build/obj with $jobs jobs"
   # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
+  verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
     --build-jobs "$jobs" --verilate-jobs "$jobs" --top-module ysmt_lsu_tb_top -Mdir "$build/obj" \
     ${YSMT_VERILATOR_ARGS:-} $YSMT_COVERAGE_FLAGS +incdir+rtl +incdir+dv/lsu/tb -f rtl/lsu/ysmt_lsu.f \
     dv/lsu/tb/ysmt_lsu_tb_pkg.sv dv/lsu/tb/ysmt_lsu_tb_top.sv >"$logs/build.log" 2>&1 && build_ok=1
