@@ -123,6 +123,207 @@ package ysmt_lsu_pkg;
     ParkCareful = 3'd5
   } park_reason_e;
 
+  // Entry vectors and picks
+  typedef logic [LqEntries-1:0] lq_vec_t;
+  typedef logic [SqEntries-1:0] sq_vec_t;
+
+  typedef struct packed {
+    logic      valid;
+    lq_entry_t entry;
+  } lq_pick_t;
+
+  typedef struct packed {
+    logic      valid;
+    sq_entry_t entry;
+  } sq_pick_t;
+
+  // Execution state of a load entry
+  typedef enum logic [1:0] {
+    LoadIdle   = 2'd0,
+    LoadFlight = 2'd1,
+    LoadParked = 2'd2,
+    LoadDone   = 2'd3
+  } load_state_e;
+
+  // Drain state of a store entry
+  typedef enum logic [2:0] {
+    StoreWait      = 3'd0,
+    StoreSent      = 3'd1,
+    StoreMiss      = 3'd2,
+    StoreBusy      = 3'd3,
+    StorePerformed = 3'd4
+  } store_state_e;
+
+  // Outcome of a load in W
+  typedef enum logic [2:0] {
+    FinishPerformed = 3'd0,
+    FinishFault     = 3'd1,
+    FinishMiss      = 3'd2,
+    FinishBusy      = 3'd3,
+    FinishRetry     = 3'd4,
+    FinishRequeue   = 3'd5
+  } load_finish_e;
+
+  typedef struct packed {
+    logic         valid;
+    logic         wrap;
+    seq_t         seq;
+    sq_idx_t      sq_idx;
+    rob_idx_t     rob_idx;
+    reg_class_e   dst_class;
+    preg_t        dst;
+    paddr_t       addr;
+    size_e        size;
+    logic         zero_extend;
+    logic         fp;
+    byte_mask_t   mask;
+    load_state_e  state;
+    park_reason_e reason;
+    logic         woken;
+    logic         reading;
+    logic         performed;
+    logic         changed;
+    logic         forwarded;
+    sq_idx_t      source;
+    sq_entry_t    wait_store;
+  } load_entry_t;
+
+  typedef struct packed {
+    logic         valid;
+    logic         wrap;
+    logic         fence;
+    seq_t         seq;
+    lq_idx_t      lq_idx;
+    logic         committed;
+    logic         addressed;
+    logic         faulted;
+    word_addr_t   word;
+    byte_mask_t   mask;
+    xlen_t        data;
+    store_state_e state;
+  } store_entry_t;
+
+  // Entries written at dispatch
+  typedef struct packed {
+    logic    wrap;
+    seq_t    seq;
+    sq_idx_t sq_idx;
+  } load_alloc_t;
+
+  typedef struct packed {
+    logic    wrap;
+    logic    fence;
+    seq_t    seq;
+    lq_idx_t lq_idx;
+  } store_alloc_t;
+
+  // Load entry written when a load enters A
+  typedef struct packed {
+    logic       valid;
+    logic       port;
+    thread_t    thread;
+    lq_entry_t  entry;
+    rob_idx_t   rob_idx;
+    reg_class_e dst_class;
+    preg_t      dst;
+    paddr_t     addr;
+    size_e      size;
+    logic       zero_extend;
+    logic       fp;
+    byte_mask_t mask;
+  } load_issue_t;
+
+  // Load entry marked at the end of M
+  typedef struct packed {
+    logic         valid;
+    thread_t      thread;
+    lq_entry_t    entry;
+    logic         park;
+    park_reason_e reason;
+    sq_entry_t    wait_store;
+    logic         forwarded;
+    sq_idx_t      source;
+  } load_mark_t;
+
+  // Load entry updated at the end of W
+  typedef struct packed {
+    logic         valid;
+    thread_t      thread;
+    lq_entry_t    entry;
+    load_finish_e outcome;
+  } load_finish_t;
+
+  // Load picked to execute again, with its entry
+  typedef struct packed {
+    logic        valid;
+    thread_t     thread;
+    lq_entry_t   entry;
+    load_entry_t fields;
+  } load_replay_t;
+
+  // Forwarding search of a load in M and its result
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    sq_idx_t    bound;
+    word_addr_t word;
+    byte_mask_t mask;
+  } store_search_t;
+
+  typedef struct packed {
+    logic      overlap;
+    logic      full;
+    sq_entry_t entry;
+    sq_idx_t   idx;
+  } store_match_t;
+
+  // Search of younger loads by a store in M
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    lq_idx_t    bound;
+    sq_idx_t    sq_idx;
+    word_addr_t word;
+    byte_mask_t mask;
+  } load_search_t;
+
+  // Search of younger changed loads by a performing load in M
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    lq_idx_t    lq_idx;
+    line_addr_t line;
+  } line_search_t;
+
+  // Store address, mask and data written at the end of A
+  typedef struct packed {
+    logic       valid;
+    thread_t    thread;
+    sq_entry_t  entry;
+    logic       faulted;
+    word_addr_t word;
+    byte_mask_t mask;
+    xlen_t      data;
+  } store_write_t;
+
+  // Group of store entries of one thread in one cache write
+  typedef struct packed {
+    logic    valid;
+    thread_t thread;
+    sq_vec_t entries;
+  } store_group_t;
+
+  // Oldest entry of a thread with some property
+  typedef struct packed {
+    logic    valid;
+    sq_idx_t idx;
+  } sq_point_t;
+
+  typedef struct packed {
+    logic    valid;
+    lq_idx_t idx;
+  } lq_point_t;
+
   // Flush of one thread, with the engine's rule
   typedef struct packed {
     logic valid;
@@ -261,6 +462,9 @@ package ysmt_lsu_pkg;
     return distance != '0 && 32'(distance) <= LqEntries;
   endfunction
 
+  // Decoders read only their own fields of the instruction or the address
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Decode the immediate of a load or a store
   function automatic xlen_t load_offset(insn_t insn);
     return {{(XLen - 12) {insn[31]}}, insn[31:20]};
@@ -294,5 +498,99 @@ package ysmt_lsu_pkg;
     endcase
     return mask << addr[WordOffsetW-1:0];
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Rotate an entry vector so that entry start lands in position 0
+  function automatic lq_vec_t lq_rotate(lq_vec_t vec, lq_entry_t start);
+    return lq_vec_t'({vec, vec} >> start);
+  endfunction
+
+  function automatic sq_vec_t sq_rotate(sq_vec_t vec, sq_entry_t start);
+    return sq_vec_t'({vec, vec} >> start);
+  endfunction
+
+  // Find the first set entry at or after start, in circular order
+  function automatic lq_pick_t lq_first(lq_vec_t vec, lq_entry_t start);
+    lq_vec_t rotated;
+    lq_vec_t lowest;
+    lq_entry_t position;
+    rotated = lq_rotate(vec, start);
+    lowest = rotated & (~rotated + lq_vec_t'(1));
+    position = '0;
+    for (int unsigned index = 0; index < LqEntries; index++) begin
+      if (lowest[index]) begin
+        position = position | lq_entry_t'(index);
+      end
+    end
+    return '{valid: vec != '0, entry: position + start};
+  endfunction
+
+  function automatic sq_pick_t sq_first(sq_vec_t vec, sq_entry_t start);
+    sq_vec_t rotated;
+    sq_vec_t lowest;
+    sq_entry_t position;
+    rotated = sq_rotate(vec, start);
+    lowest = rotated & (~rotated + sq_vec_t'(1));
+    position = '0;
+    for (int unsigned index = 0; index < SqEntries; index++) begin
+      if (lowest[index]) begin
+        position = position | sq_entry_t'(index);
+      end
+    end
+    return '{valid: vec != '0, entry: position + start};
+  endfunction
+
+  // Find the last set entry before bound, in circular order
+  function automatic sq_pick_t sq_last(sq_vec_t vec, sq_entry_t bound);
+    sq_vec_t rotated;
+    sq_vec_t reversed;
+    sq_vec_t lowest;
+    sq_entry_t position;
+    rotated = sq_rotate(vec, bound);
+    reversed = {<<{rotated}};
+    lowest = reversed & (~reversed + sq_vec_t'(1));
+    position = '0;
+    for (int unsigned index = 0; index < SqEntries; index++) begin
+      if (lowest[index]) begin
+        position = position | sq_entry_t'(SqEntries - 1 - index);
+      end
+    end
+    return '{valid: vec != '0, entry: position + bound};
+  endfunction
+
+  // Check whether entry a comes before entry b of a queue whose head is at head
+  function automatic logic sq_entry_before(sq_entry_t a, sq_entry_t b, sq_entry_t head);
+    return (a - head) < (b - head);
+  endfunction
+
+  function automatic logic lq_entry_before(lq_entry_t a, lq_entry_t b, lq_entry_t head);
+    return (a - head) < (b - head);
+  endfunction
+
+  // Check whether an access of size at a word offset is aligned
+  function automatic logic access_aligned(logic [WordOffsetW-1:0] offset, size_e size);
+    unique case (size)
+      Size1:   return 1'b1;
+      Size2:   return offset[0] == 1'b0;
+      Size4:   return offset[1:0] == 2'b00;
+      default: return offset == '0;
+    endcase
+  endfunction
+
+  // Take the line or the word of an address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_addr_t word_line(word_addr_t word);
+    return word[WordAddrW-1:LineOffsetW-WordOffsetW];
+  endfunction
+
+  function automatic line_addr_t addr_line(paddr_t addr);
+    return addr[PaddrW-1:LineOffsetW];
+  endfunction
+
+  function automatic word_addr_t addr_word(paddr_t addr);
+    return addr[PaddrW-1:WordOffsetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,231 @@
+// Load-store unit drain of committed stores
+
+`include "ysmt_assert.svh"
+
+module ysmt_lsu_drain
+  import ysmt_lsu_pkg::*;
+(
+  input logic clk_i,
+  // Assertions sample rst_ni as well
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Store queue state
+  input store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_i,
+  input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_i,
+  input sq_point_t    [NumThreads-1:0]                fence_i,
+  input sq_idx_t      [NumThreads-1:0]                head_i,
+
+  // Store queue updates
+  output store_group_t                  send_o,
+  output store_group_t                  answer_o,
+  output cache_answer_e                 answer_kind_o,
+  output sq_vec_t      [NumThreads-1:0] pass_o,
+  output sq_vec_t      [NumThreads-1:0] performed_o,
+
+  // Data cache and core
+  output dc_write_req_t  dc_write_o,
+  input  dc_write_resp_t dc_write_i,
+  output thread_mask_t   write_error_o
+);
+
+  dc_write_req_t write_q;
+  dc_write_req_t write_d;
+  store_group_t request_q;
+  store_group_t answer_q;
+  thread_t round_q;
+  thread_t round_d;
+
+  // Choose each thread's oldest ready store and the stores merged into its write
+  sq_pick_t [NumThreads-1:0] oldest;
+  sq_vec_t [NumThreads-1:0] group;
+  byte_mask_t [NumThreads-1:0] group_mask;
+  xlen_t [NumThreads-1:0] group_data;
+  thread_mask_t ready;
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
+    sq_entry_t head;
+    sq_entry_t [SqEntries-1:0] position;
+    sq_vec_t unperformed;
+    sq_vec_t waiting;
+    sq_vec_t blocked;
+    sq_vec_t behind_fence;
+    sq_vec_t candidate;
+    sq_vec_t merge;
+
+    assign head = head_i[thread][SqEntryW-1:0];
+
+    // Classify the entries
+    always_comb begin
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        position[entry] = sq_entry_t'(entry) - head;
+        unperformed[entry] = entries_i[thread][entry].valid && !entries_i[thread][entry].fence &&
+            entries_i[thread][entry].addressed && entries_i[thread][entry].state != StorePerformed;
+        waiting[entry] = entries_i[thread][entry].valid && entries_i[thread][entry].committed &&
+            !entries_i[thread][entry].fence && !entries_i[thread][entry].faulted &&
+            entries_i[thread][entry].state == StoreWait;
+        behind_fence[entry] = fence_i[thread].valid &&
+            sq_before(fence_i[thread].idx, {entries_i[thread][entry].wrap, sq_entry_t'(entry)});
+      end
+    end
+
+    // Hold a store behind an older unperformed store to the same word
+    always_comb begin
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        blocked[entry] = 1'b0;
+        for (int other = 0; other < SqEntries; other++) begin
+          if (same_word_i[thread][entry][other] && unperformed[other] &&
+              position[other] < position[entry]) begin
+            blocked[entry] = 1'b1;
+          end
+        end
+      end
+      candidate = waiting & ~blocked & ~behind_fence;
+    end
+
+    assign oldest[thread] = sq_first(candidate, head);
+
+    // Merge the following waiting stores to the same word up to the next fence
+    always_comb begin
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        merge[entry] = waiting[entry] && !behind_fence[entry] &&
+            same_word_i[thread][oldest[thread].entry][entry] &&
+            position[entry] > position[oldest[thread].entry];
+      end
+      group[thread] = '0;
+      if (oldest[thread].valid) begin
+        group[thread] = merge;
+        group[thread][oldest[thread].entry] = 1'b1;
+      end
+    end
+
+    // Take each byte from the youngest store of the group that writes it
+    always_comb begin
+      sq_vec_t writes;
+      sq_pick_t youngest;
+      group_mask[thread] = '0;
+      group_data[thread] = '0;
+      for (int lane = 0; lane < WordBytes; lane++) begin
+        for (int entry = 0; entry < SqEntries; entry++) begin
+          writes[entry] = group[thread][entry] && entries_i[thread][entry].mask[lane];
+        end
+        youngest = sq_last(writes, head);
+        group_mask[thread][lane] = youngest.valid;
+        group_data[thread][8*lane+:8] = entries_i[thread][youngest.entry].data[8*lane+:8];
+      end
+    end
+
+    assign ready[thread] = oldest[thread].valid;
+
+`ifndef SYNTHESIS
+    // Check that no older unperformed store to the word stays behind the write
+    logic order_ok;
+
+    always_comb begin
+      order_ok = 1'b1;
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        for (int other = 0; other < SqEntries; other++) begin
+          if (group[thread][entry] && !group[thread][other] && unperformed[other] &&
+              same_word_i[thread][entry][other] && position[other] < position[entry]) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    `YSMT_ASSERT(StoreWordOrder, send_o.valid && send_o.thread == thread |-> order_ok)
+    `YSMT_ASSERT(StorePastFence, send_o.valid && send_o.thread == thread |->
+                 (behind_fence & send_o.entries) == '0)
+`endif
+
+    // Pass a committed fence once every older store is performed
+    always_comb begin
+      sq_vec_t pending;
+      sq_pick_t first;
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        pending[entry] = entries_i[thread][entry].valid &&
+            entries_i[thread][entry].state != StorePerformed;
+      end
+      first = sq_first(pending, head);
+      pass_o[thread] = '0;
+      if (first.valid && entries_i[thread][first.entry].fence &&
+          entries_i[thread][first.entry].committed) begin
+        pass_o[thread][first.entry] = 1'b1;
+      end
+    end
+  end
+
+  // Serve the threads in round-robin order
+  thread_t chosen;
+  logic chosen_valid;
+
+  always_comb begin
+    thread_t thread;
+    chosen = round_q;
+    chosen_valid = 1'b0;
+    for (int step = NumThreads - 1; step >= 0; step--) begin
+      thread = round_q + ThreadW'(step);
+      if (ready[thread]) begin
+        chosen = thread;
+        chosen_valid = 1'b1;
+      end
+    end
+    round_d = chosen_valid ? chosen + ThreadW'(1) : round_q;
+  end
+
+  always_comb begin
+    write_d = '{
+        valid: chosen_valid,
+        thread: chosen,
+        word: entries_i[chosen][oldest[chosen].entry].word,
+        mask: group_mask[chosen],
+        data: group_data[chosen]
+    };
+    send_o = '{valid: chosen_valid, thread: chosen, entries: group[chosen]};
+  end
+
+  // Apply the cache answer to the stores of the write of the previous cycle
+  assign answer_o = answer_q;
+  assign answer_kind_o = dc_write_i.answer;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      performed_o[thread] = pass_o[thread];
+      write_error_o[thread] = 1'b0;
+      if (answer_q.valid && answer_q.thread == ThreadW'(thread)) begin
+        if (dc_write_i.answer == CacheDone || dc_write_i.answer == CacheError) begin
+          performed_o[thread] = performed_o[thread] | answer_q.entries;
+        end
+        write_error_o[thread] = dc_write_i.answer == CacheError;
+      end
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      request_q <= '0;
+      answer_q <= '0;
+      round_q <= '0;
+    end else begin
+      write_q <= write_d;
+      request_q <= send_o;
+      answer_q <= request_q;
+      round_q <= round_d;
+    end
+  end
+
+  assign dc_write_o = write_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  `YSMT_ASSERT(WriteAnswerOnce, dc_write_i.valid == answer_q.valid)
+  `YSMT_ASSERT(WriteAnswerKnown, dc_write_i.valid |-> dc_write_i.answer inside {CacheDone,
+               CacheMiss, CacheBusy, CacheConflict, CacheError})
+  `YSMT_ASSERT(WriteWholeMask, dc_write_o.valid |-> dc_write_o.mask != '0)
+  `YSMT_ASSERT(WriteGroupNonEmpty, send_o.valid |-> send_o.entries != '0)
+`endif
+
+endmodule
