@@ -231,7 +231,11 @@ module ysmt_lsu_alloc
   `YSMT_ASSERT(DispatchAtTail, dispatch_i.valid && !flush_i[dispatch_i.thread].valid |->
                dispatch_order_ok)
   `YSMT_ASSERT(DispatchSlotsPrefix, dispatch_i.valid |-> dispatch_prefix_ok)
-  `YSMT_ASSERT(DispatchKnownKind, dispatch_i.valid |-> dispatch_i.slot[0].valid)
+  `YSMT_ASSERT(DispatchNotEmpty, dispatch_i.valid |-> dispatch_i.slot[0].valid)
+  for (genvar slot = 0; slot < DispatchWidth; slot++) begin : gen_slot
+    `YSMT_ASSERT(DispatchKnownKind, dispatch_i.valid && dispatch_i.slot[slot].valid |->
+                 dispatch_i.slot[slot].kind inside {MemLoad, MemStore, MemFence})
+  end
 
   // Commit only existing entries, loads only once completed
   lq_count_t commit_lq_room;

@@ -30,10 +30,9 @@ module ysmt_lsu_drain
   output thread_mask_t   write_error_o
 );
 
-  dc_write_req_t write_q;
-  dc_write_req_t write_d;
-  store_group_t request_q;
   store_group_t answer_q;
+  thread_mask_t write_error_q;
+  thread_mask_t write_error_d;
   thread_t round_q;
   thread_t round_d;
 
@@ -112,7 +111,9 @@ module ysmt_lsu_drain
         end
         youngest = sq_last(writes, head);
         group_mask[thread][lane] = youngest.valid;
-        group_data[thread][8*lane+:8] = entries_i[thread][youngest.entry].data[8*lane+:8];
+        if (youngest.valid) begin
+          group_data[thread][8*lane+:8] = entries_i[thread][youngest.entry].data[8*lane+:8];
+        end
       end
     end
 
@@ -174,8 +175,9 @@ module ysmt_lsu_drain
     round_d = chosen_valid ? chosen + ThreadW'(1) : round_q;
   end
 
+  // Present the write in the cycle its stores are ready
   always_comb begin
-    write_d = '{
+    dc_write_o = '{
         valid: chosen_valid,
         thread: chosen,
         word: entries_i[chosen][oldest[chosen].entry].word,
@@ -192,12 +194,12 @@ module ysmt_lsu_drain
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       performed_o[thread] = pass_o[thread];
-      write_error_o[thread] = 1'b0;
+      write_error_d[thread] = 1'b0;
       if (answer_q.valid && answer_q.thread == ThreadW'(thread)) begin
         if (dc_write_i.answer == CacheDone || dc_write_i.answer == CacheError) begin
           performed_o[thread] = performed_o[thread] | answer_q.entries;
         end
-        write_error_o[thread] = dc_write_i.answer == CacheError;
+        write_error_d[thread] = dc_write_i.answer == CacheError;
       end
     end
   end
@@ -205,19 +207,17 @@ module ysmt_lsu_drain
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q <= '0;
-      request_q <= '0;
       answer_q <= '0;
+      write_error_q <= '0;
       round_q <= '0;
     end else begin
-      write_q <= write_d;
-      request_q <= send_o;
-      answer_q <= request_q;
+      answer_q <= send_o;
+      write_error_q <= write_error_d;
       round_q <= round_d;
     end
   end
 
-  assign dc_write_o = write_q;
+  assign write_error_o = write_error_q;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -55,10 +55,6 @@ module ysmt_lsu_store_queue
   sq_vec_t [NumThreads-1:0] fill_line_d;
   sq_vec_t [NumThreads-1:0] fill_any_q;
   sq_vec_t [NumThreads-1:0] fill_any_d;
-  sq_point_t [NumThreads-1:0] fence_q;
-  sq_point_t [NumThreads-1:0] fence_d;
-  sq_point_t [NumThreads-1:0] addrless_q;
-  sq_point_t [NumThreads-1:0] addrless_d;
 
   // Compare the written word with the thread's addressed stores
   sq_vec_t write_same;
@@ -102,10 +98,11 @@ module ysmt_lsu_store_queue
         if (commit_i[thread][entry]) begin
           entries_d[thread][entry].committed = 1'b1;
         end
+        // Count fills from the request cycle on
         if (sent) begin
           entries_d[thread][entry].state = StoreSent;
-          fill_line_d[thread][entry] = 1'b0;
-          fill_any_d[thread][entry] = 1'b0;
+          fill_line_d[thread][entry] = fill_match[thread][entry];
+          fill_any_d[thread][entry] = fill_i.valid;
         end
         if (answered) begin
           unique case (answer_kind_i)
@@ -207,7 +204,7 @@ module ysmt_lsu_store_queue
   assign forward_data_o = entries_q[forward_thread_i][forward_entry_i].data;
   assign forward_mask_o = entries_q[forward_thread_i][forward_entry_i].mask;
 
-  // Find the oldest unpassed fence and the oldest store without an address
+  // Find the oldest unpassed fence and the oldest store not presented yet
   always_comb begin
     sq_vec_t fences;
     sq_vec_t addrless;
@@ -222,11 +219,11 @@ module ysmt_lsu_store_queue
       end
       fence_pick = sq_first(fences, head_i[thread][SqEntryW-1:0]);
       addrless_pick = sq_first(addrless, head_i[thread][SqEntryW-1:0]);
-      fence_d[thread] = '{
+      fence_o[thread] = '{
           valid: fence_pick.valid,
           idx: {entries_q[thread][fence_pick.entry].wrap, fence_pick.entry}
       };
-      addrless_d[thread] = '{
+      addrless_o[thread] = '{
           valid: addrless_pick.valid,
           idx: {entries_q[thread][addrless_pick.entry].wrap, addrless_pick.entry}
       };
@@ -242,15 +239,11 @@ module ysmt_lsu_store_queue
       same_word_q <= '0;
       fill_line_q <= '0;
       fill_any_q <= '0;
-      fence_q <= '0;
-      addrless_q <= '0;
     end else begin
       entries_q <= entries_d;
       same_word_q <= same_word_d;
       fill_line_q <= fill_line_d;
       fill_any_q <= fill_any_d;
-      fence_q <= fence_d;
-      addrless_q <= addrless_d;
     end
   end
 
@@ -268,8 +261,6 @@ module ysmt_lsu_store_queue
 
   assign entries_o = entries_q;
   assign same_word_o = same_word_q;
-  assign fence_o = fence_q;
-  assign addrless_o = addrless_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -285,7 +276,8 @@ module ysmt_lsu_store_queue
       `YSMT_ASSERT(AllocFreeEntry, alloc_i[thread][entry] |-> !entries_q[thread][entry].valid)
       `YSMT_ASSERT(CommitAllocated, commit_i[thread][entry] |->
                    entries_q[thread][entry].valid && !entries_q[thread][entry].committed)
-      `YSMT_ASSERT(CommitFaultless, commit_i[thread][entry] |-> !entries_q[thread][entry].faulted)
+      `YSMT_ASSERT(CommitCompleted, commit_i[thread][entry] && !entries_q[thread][entry].fence |->
+                   entries_q[thread][entry].addressed && !entries_q[thread][entry].faulted)
       `YSMT_ASSERT(SendWaiting, send_i.valid && send_i.thread == thread && send_i.entries[entry]
                    |-> entries_q[thread][entry].state == StoreWait &&
                    entries_q[thread][entry].committed && !entries_q[thread][entry].fence)
@@ -293,7 +285,9 @@ module ysmt_lsu_store_queue
                    answer_i.entries[entry] |-> entries_q[thread][entry].state == StoreSent)
       `YSMT_ASSERT(CommittedNeverFreedUnperformed, free_i[thread][entry] &&
                    entries_q[thread][entry].committed |->
-                   entries_q[thread][entry].state == StorePerformed)
+                   entries_q[thread][entry].state == StorePerformed || pass_i[thread][entry] ||
+                   (answer_i.valid && answer_i.thread == thread && answer_i.entries[entry] &&
+                    answer_kind_i inside {CacheDone, CacheError}))
     end
   end
 `endif
