@@ -1,19 +1,19 @@
-# Yola-SMT engine
+# Yola-SMT engine and load-store unit
 
 SHELL := /bin/bash
 COVERAGE_MIN ?= 90
 COVERAGE_ENFORCE ?= 1
 GATE_SYNTH ?= build/syn/engine
 
-.PHONY: all lint elab formal mutants test test-unit test-top coverage coverage-unit coverage-top \
-	coverage-report model clean gate gate-sim gate-x
+.PHONY: all lint elab formal mutants test test-unit test-top test-lsu coverage coverage-unit \
+	coverage-top coverage-lsu coverage-report model clean gate gate-sim gate-x
 
 all: lint elab test
 
 lint elab formal mutants:
 	bash scripts/$@.sh
 
-test: test-unit test-top
+test: test-unit test-top test-lsu
 
 test-unit:
 	bash scripts/unit.sh
@@ -21,9 +21,12 @@ test-unit:
 test-top:
 	bash dv/scripts/run_top.sh
 
-# Run both suites with coverage and the report, even when one fails
+test-lsu:
+	bash dv/lsu/run.sh
+
+# Run every suite with coverage and the report, even when one fails
 coverage:
-	status=0; for target in coverage-unit coverage-top coverage-report; do $(MAKE) $$target || status=1; done; \
+	status=0; for target in coverage-unit coverage-top coverage-lsu coverage-report; do $(MAKE) $$target || status=1; done; \
 	exit $$status
 
 coverage-unit:
@@ -33,6 +36,10 @@ coverage-unit:
 coverage-top:
 	rm -f build/coverage/data/top_*.dat
 	YSMT_COVERAGE=1 bash dv/scripts/run_top.sh
+
+coverage-lsu:
+	rm -f build/coverage/data/lsu_*.dat
+	YSMT_COVERAGE=1 bash dv/lsu/run.sh
 
 coverage-report:
 	COVERAGE_MIN=$(COVERAGE_MIN) COVERAGE_ENFORCE=$(COVERAGE_ENFORCE) python3 dv/coverage/report.py
