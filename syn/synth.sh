@@ -1,25 +1,34 @@
 #!/usr/bin/env bash
-# Synthesis and timing of one unit or of the engine
+# Synthesis and timing of one unit, of the engine or of the load-store unit
 set -euo pipefail
 cd "$(dirname "$0")/.."
 source syn/asap7_libs.sh
-unit=${1:-} period=3125
+unit=${1:-} period=3125 sdc=syn/constraints.sdc keep=
 files=$(grep -v '^+incdir' rtl/ysmt_engine.f | tr '\n' ' ')
 case $unit in
   "") top=${SYNTH_TOP:-ysmt_engine} config="defines ${SYNTH_DEFINES:-none}" ;;
   ysmt_issue_queue) top=ysmt_syn_iq0_loop config="IQ0, 24 entries, ALU0 and ALU/BR, ALU buses fed back from its own grants" ;;
   ysmt_free_list) top=$unit config="integer class (module defaults)" ;;
   ysmt_dispatch | ysmt_rob_commit | ysmt_recovery) top=$unit config="default parameters" ;;
-  *) echo "usage: syn/synth.sh [ysmt_issue_queue|ysmt_dispatch|ysmt_free_list|ysmt_rob_commit|ysmt_recovery]" && exit 1 ;;
+  lsu)
+    top=ysmt_lsu config="default parameters, budgets of syn/lsu/constraints.sdc" sdc=syn/lsu/constraints.sdc
+    files=$(grep -v '^+incdir' rtl/lsu/ysmt_lsu.f | tr '\n' ' ')
+    ;;
+  *) echo "usage: syn/synth.sh [ysmt_issue_queue|ysmt_dispatch|ysmt_free_list|ysmt_rob_commit|ysmt_recovery|lsu]" && exit 1 ;;
 esac
 
 # Keep the hierarchy of the engine and place its large arrays in register-file
-# macros, and flatten a unit
+# macros, and flatten a unit. Flatten the LSU too, but keep the outputs of its
+# units as nets, so that no logic is merged across a unit boundary and the path
+# list can name the units.
 if [ -z "$unit" ]; then
   out=build/syn/engine limit=${SYNTH_ENGINE_LIMIT:-10800} flatten=
   [ "$top" = ysmt_engine ] || out=build/syn/engine_$top
   read_slang="read_slang --keep-hierarchy -D SYNTHESIS -D YSMT_RAM_MACROS${SYNTH_DEFINES:+$(printf ' -D %s' $SYNTH_DEFINES)}"
   macros="fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
+elif [ "$unit" = lsu ]; then
+  out=build/syn/lsu limit=${SYNTH_LSU_LIMIT:-3600} flatten=-flatten macros= keep="setattr -set keep 1 w:u_*_o"
+  read_slang="read_slang -D SYNTHESIS"
 else
   out=build/syn/$unit limit=${SYNTH_LIMIT:-900} flatten=-flatten macros= files+=" syn/ysmt_syn_iq0_loop.sv"
   read_slang="read_slang -D SYNTHESIS"
@@ -59,6 +68,7 @@ cat >"$out/synth.ys" <<EOF
 $(for lib in "${macro_libs[@]}"; do echo "read_liberty -lib $lib"; done)
 $read_slang -I rtl --top $top $files
 hierarchy -check -top $top
+$keep
 synth -top $top $flatten
 rename -wire
 dfflibmap -liberty $seq_lib $dont_use
@@ -101,7 +111,7 @@ cat >"$out/sta.tcl" <<EOF
 foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
 read_verilog $out/netlist.v
 link_design $top
-read_sdc syn/constraints.sdc
+read_sdc $sdc
 proc path_line {label args} {
   set path [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}\$args] 0]
   if {\$path eq ""} { puts "\$label: none"; return }
@@ -126,6 +136,24 @@ puts "violating: \$violating of [llength \$ends] register endpoints listed"
 report_checks -path_delay max -digits 1 -fields {fanout} > $out/worst_path.txt
 report_checks -path_delay max -digits 1 -fields {fanout} -from \$clocks -to \$data > $out/reg2reg_path.txt
 if {[llength \$ready] > 0} { report_checks -path_delay max -digits 1 -from \$ready -to \$ready > $out/loop_path.txt }
+
+# List the worst endpoints with the unit instances that their paths pass
+set listing [open $out/worst_paths.txt w]
+foreach path [find_timing_paths -path_delay max -group_path_count 50 -endpoint_path_count 1 -sort_by_slack] {
+  set units {}
+  foreach point [get_property \$path points] {
+    set pin [get_property \$point pin]
+    set names [list [get_full_name \$pin]]
+    # A port of the top has no net object
+    foreach net [get_nets -quiet -of_objects \$pin] { if {\$net ne "NULL"} { lappend names [get_full_name \$net] } }
+    foreach name \$names {
+      if {[regexp {^\\\\?(u_[A-Za-z0-9_]+)[.]} \$name -> unit] && \$unit ne [lindex \$units end]} { lappend units \$unit }
+    }
+  }
+  puts \$listing [format "%.0f ps  %s  %s  %s" [get_property \$path slack] [get_full_name [get_property \$path startpoint]] \\
+    [get_full_name [get_property \$path endpoint]] [join \$units ", "]]
+}
+close \$listing
 EOF
 echo "synth: $name: timing with OpenSTA at $period ps"
 begin=$SECONDS status=0
