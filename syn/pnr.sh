@@ -16,14 +16,17 @@ case "$unit" in
     ysmt_dispatch | ysmt_rename | ysmt_map_table)
     instance=u_${unit#ysmt_}
     ;;
+  ysmt_lsu_*) instance= ;;
   *)
     echo "usage: PNR_UNIT=<unit> make pnr (for example PNR_UNIT=ysmt_partition)" >&2
     exit 1
     ;;
 esac
 
+# Take the flat budgets for a unit of the LSU, which has no engine run
 out=$root/build/pnr/$unit
 budget=${PNR_BUDGET_SDC:-$root/build/budgets/$instance.sdc}
+[ -n "$instance" ] || budget=${PNR_BUDGET_SDC:-$root/syn/pnr/flat_budget.sdc}
 
 # Check the tools and the budgets
 for tool in openroad yosys make; do
@@ -57,7 +60,7 @@ if [ "${PNR_RETIME:-0}" = 1 ]; then
   cp "$budget" "$out/budget.sdc"
   cp syn/pnr/constraints.sdc "$results/6_1_fill.sdc"
   rm -f "$out/logs/asap7/$unit/base/6_report.log" "$out/reports/asap7/$unit/base/6_corners.rpt"
-  echo "pnr: $unit: timing the layout again with the budgets of $instance"
+  echo "pnr: $unit: timing the layout again with the budgets $budget"
   status=0
   run_flow finish || status=$?
   check=0
@@ -82,7 +85,7 @@ if ! cmp -s "$budget" "$out/budget.sdc"; then
 fi
 
 # Run the flow to the final report, or to PNR_TARGET
-echo "pnr: $unit: flow started $(date -u '+%H:%M:%S'), budgets of $instance, folder $out"
+echo "pnr: $unit: flow started $(date -u '+%H:%M:%S'), budgets $budget, folder $out"
 status=0
 # shellcheck disable=SC2086
 run_flow ${PNR_TARGET:-} || status=$?

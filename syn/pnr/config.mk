@@ -8,7 +8,16 @@ export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Sources and front end
-export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out +incdir%,$(shell cat $(PNR_ROOT)/rtl/ysmt_engine.f)))
+# A unit of the load-store unit (ysmt_lsu_<unit>) is read from the LSU's own file
+# list. Its queues are flops, so it uses no macro.
+ifneq ($(filter ysmt_lsu_%,$(PNR_UNIT)),)
+PNR_FILE_LIST = rtl/lsu/ysmt_lsu.f
+PNR_MACROS =
+else
+PNR_FILE_LIST = rtl/ysmt_engine.f
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+endif
+export VERILOG_FILES = $(addprefix $(PNR_ROOT)/,$(filter-out +incdir%,$(shell cat $(PNR_ROOT)/$(PNR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -26,9 +35,8 @@ export VERILOG_TOP_PARAMS = Entries 8
 endif
 
 # Register-file macros
-# An array over 4,096 bits is placed in these macros (checkpoint snapshots). The macro
-# libraries have one corner, which is used at both corners.
-PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+# An array over 4,096 bits of the engine is placed in these macros (checkpoint
+# snapshots). The macro libraries have one corner, which is used at both corners.
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
