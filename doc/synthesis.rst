@@ -1,15 +1,17 @@
 Synthesis and timing
 ====================
 
-``make synth`` synthesizes five units on their own and then the whole engine,
-and times every netlist at 320 MHz (3.125 ns). Every run reads the design with
-``read_slang -D SYNTHESIS``, maps it with Yosys and ABC (delay target 3125 ps)
-onto the ASAP7 RVT slow-corner libraries, and times it with OpenSTA against
-``syn/constraints.sdc``. The runs do not belong in CI. The results are placed
-in ``build/syn``, one folder per unit and ``build/syn/engine`` for the engine.
+``make synth`` synthesizes five units on their own, then the whole engine and
+then the load-store unit (LSU), and times every netlist at 320 MHz (3.125 ns).
+Every run reads the design with ``read_slang -D SYNTHESIS``, maps it with Yosys
+and ABC (delay target 3125 ps) onto the ASAP7 RVT slow-corner libraries, and
+times it with OpenSTA against ``syn/constraints.sdc``, or
+``syn/lsu/constraints.sdc`` for the LSU (Load-store unit). The runs do not
+belong in CI. The results are placed in ``build/syn``, one folder per unit,
+``build/syn/engine`` for the engine and ``build/syn/lsu`` for the LSU.
 
-Every input except the clock arrives 625 ps after the clock edge, and every
-output must be valid 625 ps before the next edge. The reset is not timed,
+In the engine and unit runs every input except the clock arrives 625 ps after
+the clock edge, and every output must be valid 625 ps before the next edge. The reset is not timed,
 because it is unbuffered before placement. ``make synth`` fails when a run was
 not made (missing tool, library, report section, or a run over its time limit)
 or has negative slack.
@@ -792,6 +794,64 @@ library asks for 50 ps of hold on the write data, and with the flat budgets the
 snapshot data can leave an input at the clock edge. The engine budgets give the
 real earliest arrival of that data, so the run is to be repeated with them
 before the macro path is judged.
+
+Load-store unit
+---------------
+
+``make synth-lsu`` synthesizes the load-store unit (``ysmt_lsu`` with its
+default parameters, read from ``rtl/lsu/ysmt_lsu.f``) flat, with the flow of
+the unit runs and the budgets of ``syn/lsu/constraints.sdc``. The outputs of
+every LSU unit (the ``u_*_o`` nets) carry the keep attribute, so no logic is
+merged across a unit boundary, as in the engine run, and the unit outputs keep
+their names in the netlist. The report is written to
+``build/syn/lsu/report.txt``, and ``worst_paths.txt`` lists the 50 worst
+endpoints with their slack, start and end points and the unit instances that
+their paths pass, in order. Those are read from the names of the flops and of
+the kept unit outputs on the path, because the other nets of a flat netlist are
+unnamed. The run has a limit of one hour (``SYNTH_LSU_LIMIT`` in seconds), and
+``make synth`` fails when it was not made or has negative slack.
+
+The budgets stand for the core and the data cache around the LSU. Each is a
+fraction of the 3125 ps cycle.
+
+.. table:: Budgets of ``syn/lsu/constraints.sdc``
+
+   ====================================  ============================  ==========================================
+   Ports                                 Budget                        Reason
+   ====================================  ============================  ==========================================
+   Every input except ``clk_i``          Arrives at 30 % (938 ps)      The core and the cache drive the LSU from
+                                                                       flops or short cones
+   ``dc_read_i``, ``dc_write_i``         Arrive at 50 % (1563 ps)      The cache answers from its tag compare and
+                                                                       way select, and gives the read data from
+                                                                       its data array, in the response cycle
+   Every output except ``dc_read_o``     Leaves by 70 % (output        The core and the cache keep 30 % of the
+                                         delay 938 ps)                 cycle for their own logic and setup
+   ``dc_read_o``                         Leaves by 30 % (output        The read request is registered at the end
+                                         delay 2188 ps)                of A, and the cache starts the tag and
+                                                                       data reads of M from it
+   ``rst_ni``                            Not timed                     Unbuffered before placement
+   ====================================  ============================  ==========================================
+
+A load that hits therefore has 20 % of the cycle (625 ps) in W from the cache
+data to ``load_cpl_o`` and ``load_status_o``, for the byte merge with forwarded
+data, the shift and the sign extension or NaN-boxing.
+
+.. table:: Results of ``make synth-lsu``
+
+   ==================================  ============
+   Figure                              Run 1
+   ==================================  ============
+   Cells                               Not run
+   ==================================  ============
+
+The LSU is not laid out yet. ``syn/pnr/config.mk`` is prepared to lay it out
+unit by unit: when ``PNR_UNIT`` names a unit of the LSU (``ysmt_lsu_<unit>``,
+for example ``ysmt_lsu_load_queue``), the flow reads ``rtl/lsu/ysmt_lsu.f``
+and uses no macro, because the queues are flops. No LSU run gives unit budgets
+yet, so ``make pnr`` takes the flat budgets of ``syn/pnr/flat_budget.sdc``
+(Flow check with flat budgets) for such a unit unless ``PNR_BUDGET_SDC`` names
+others. The die use of an LSU unit with many ports has not been set in
+``PNR_PIN_LIMITED_USE``.
 
 Limits of the estimates
 -----------------------

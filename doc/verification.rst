@@ -1657,8 +1657,8 @@ about 10 GB in Yosys and 13 GB in Verilator.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and the top-level tests as
-``make test`` does, on models that Verilator builds with line and branch
+``make coverage`` runs the unit testbenches, the top-level tests and the LSU
+tests as ``make test`` does, on models that Verilator builds with line and branch
 coverage of the RTL and with the cover points of the testbench
 (``--coverage-line --coverage-user``). Its test verdicts are those of
 ``make test``, with the same known failures, so the suites need not run twice.
@@ -1670,11 +1670,12 @@ writes ``build/coverage/report.txt``. The report holds the table of units, the c
 points with their counts, and every line of the RTL with a line or branch point
 that was not hit.
 
-The two suites can also run apart, for example side by side in CI, followed by
+The suites can also run apart, for example side by side in CI, followed by
 the report::
 
    make coverage-unit
    make coverage-top
+   make coverage-lsu
    make coverage-report
 
 The build scripts take the coverage build from ``YSMT_COVERAGE=1``, which
@@ -1694,13 +1695,23 @@ A line point of Verilator is a block of statements, such as an ``always`` body,
 an ``if`` or ``else`` arm or a ``case`` item, and it is reported at its first
 line. The branch points are the two arms of every ``if`` and conditional
 operator that ``verilator_coverage`` writes into the lcov file. The target is
-90% of the line points and 90% of the branch points of ``rtl/``, each counted
-on its own over the whole RTL. The testbenches are left out by
+90% of the line points and 90% of the branch points of the engine's RTL in
+``rtl/``, each counted on its own over the whole engine. The testbenches are left out by
 ``dv/coverage/coverage.vlt``. The target fails when either total is below 90%.
 It also fails when a test fails, when a run leaves no data file, when a line of
 the data cannot be parsed and when a cover point is not reached by its test.
 
-``dv/coverage/exclusions.txt`` lists the lines that are left out, one per line
+The report treats the load-store unit as a block of its own. The lines and
+branches of ``rtl/lsu/`` are counted in a table of their own, and their totals
+must reach the same 90%, so the engine's figures cannot cover a gap in the LSU.
+Its cover points are the labelled cover properties of ``dv/lsu/``, each named
+with its test in ``dv/lsu/cover_points.txt``, and its known failures are
+listed in ``dv/lsu/known_failures.list``. Both lists have the format of the
+engine's. The LSU's data files are ``build/coverage/data/lsu_<test>.dat``. A
+block without data, or with a missing or unreadable list, is reported as not
+measured and fails the report, while the other block is still reported.
+
+``dv/coverage/exclusions.txt`` lists the lines of both blocks that are left out, one per line
 with the text that must stand on that line and the reason. The report fails
 when the text no longer matches, so an edit of the RTL cannot move an exclusion
 to another line. A line is only excluded when a correct design can never reach

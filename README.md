@@ -74,21 +74,22 @@ known issue is a data corruption or a hang.
   overflows.
 - APB registers (identity `ID` and `VERSION`, mode, replay threshold and
   decay, rename age limit, shares, per-thread control, state and counters) and
-  the C header `sw/ysmt_regs.h`.
+  the C header `sw/ysmt_regs.h`. The LSU has no software-visible registers, so
+  it has no header.
 
 ## Build and test
 
 | Command | What it does | Runs in CI |
 |---|---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, and docutils on every chapter | yes |
-| `make elab` | Yosys reads the whole design through slang and checks for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster with the age guard's rule check, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, and the top-level tests against the Spike commit logs | through `make coverage` |
-| `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`), then the report (`make coverage-report`) | yes |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, on the LSU (`rtl/lsu/ysmt_lsu.f`), and docutils on every chapter, the LSU's in `doc/lsu` included | yes |
+| `make elab` | Yosys reads the whole engine and the LSU through slang and checks each for latches, combinational loops, undriven and multiply driven nets | yes |
+| `make test` | Unit testbenches (free list, rename cluster with the age guard's rule check, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, the top-level tests against the Spike commit logs, and the LSU tests from `dv/lsu/run.sh` (`make test-lsu`) | through `make coverage` |
+| `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`, `make coverage-lsu`), then the report (`make coverage-report`), which checks the engine and the LSU each against its own targets and cover points | yes |
 | `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, every row run against its test in a copy of the tree | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
-| `make synth` | Synthesis and timing of single units (`make synth-<unit>`) and of the whole engine (`make synth-engine`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
-| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
+| `make synth` | Synthesis and timing of single units (`make synth-<unit>`), of the whole engine (`make synth-engine`) and of the LSU (`make synth-lsu`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`), or the flat budgets for a unit of the LSU (`ysmt_lsu_<unit>`, none laid out yet); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
 | `make gate-sim`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
