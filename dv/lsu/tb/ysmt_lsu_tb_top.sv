@@ -96,6 +96,7 @@ module ysmt_lsu_tb_top;
   int unsigned window_start, window_end;
   int unsigned window_loads, window_stores, window_writes, window_released, window_cycles;
   string       measure;
+  bit          tracing;
 
   // Litmus tests
   string       litmus;
@@ -311,6 +312,49 @@ module ysmt_lsu_tb_top;
       fail_now("an output is active while the block is in reset");
   endfunction
 
+  // Print the transfers of one cycle with +trace
+  function automatic void trace_cycle();
+    string line;
+    line = "";
+    if (dispatch.valid)
+      for (int i = 0; i < DispatchWidth; i++)
+        if (dispatch.slot[i].valid)
+          line = {line, $sformatf(" D%0d:%s/%0d/l%0d/s%0d", dispatch.thread, dispatch.slot[i].kind.name(),
+                                  dispatch.slot[i].seq, dispatch.slot[i].lq_idx, dispatch.slot[i].sq_idx)};
+    if (load.valid) line = {line, $sformatf(" LD%0d:%0d/l%0d/s%0d@%h", load.thread, load.seq, load.lq_idx,
+                                            load.sq_idx, load.base + load_offset(load.insn))};
+    if (store.valid) line = {line, $sformatf(" ST%0d:%0d/l%0d/s%0d@%h=%h", store.thread, store.seq,
+                                             store.lq_idx, store.sq_idx, store.base + store_offset(store.insn),
+                                             store.data)};
+    if (commit.valid) line = {line, $sformatf(" C%0d:%0dl%0ds", commit.thread, commit.loads, commit.stores)};
+    foreach (flush[t])
+      if (flush[t].valid) line = {line, $sformatf(" F%0d:%s%0d", t, flush[t].all ? "all/" : "", flush[t].boundary)};
+    foreach (release_out[t])
+      if (release_out[t] != '0)
+        line = {line, $sformatf(" R%0d:%0dl%0ds", t, release_out[t].loads, release_out[t].stores)};
+    if (load_status.valid) line = {line, $sformatf(" S%0d:%0d=%s", load_status.thread, load_status.seq,
+                                                   load_status.status.name())};
+    if (load_cpl.valid) line = {line, $sformatf(" LC%0d:%0d%s%s=%h", load_cpl.thread, load_cpl.seq,
+                                                load_cpl.exception ? "!" : "", load_cpl.refetch ? "^" : "",
+                                                load_cpl.data)};
+    if (late_cpl.valid) line = {line, $sformatf(" LL%0d:%0d%s%s=%h", late_cpl.thread, late_cpl.seq,
+                                                late_cpl.exception ? "!" : "", late_cpl.refetch ? "^" : "",
+                                                late_cpl.data)};
+    if (store_cpl.valid) line = {line, $sformatf(" SC%0d:%0d%s%s", store_cpl.thread, store_cpl.seq,
+                                                 store_cpl.exception ? "!" : "", store_cpl.refetch ? "^" : "")};
+    if (dc_read_req.valid) line = {line, $sformatf(" RD%0d@%h", dc_read_req.thread, dc_read_req.addr)};
+    if (dc_read_resp.valid) line = {line, $sformatf(" RA:%s", dc_read_resp.answer.name())};
+    if (dc_write_req.valid) line = {line, $sformatf(" WR%0d@%h/%b=%h", dc_write_req.thread, dc_write_req.word,
+                                                    dc_write_req.mask, dc_write_req.data)};
+    if (dc_write_resp.valid) line = {line, $sformatf(" WA:%s", dc_write_resp.answer.name())};
+    if (dc_fill.valid) line = {line, $sformatf(" FILL@%h", dc_fill.line)};
+    if (dc_inval.valid) line = {line, $sformatf(" INV@%h", dc_inval.line)};
+    if (slot_req) line = {line, " SLOT"};
+    if (careful != '0) line = {line, $sformatf(" CAREFUL%b", careful)};
+    if (write_error != '0) line = {line, $sformatf(" WERR%b", write_error)};
+    if (line != "") $display("%0d:%s", cycle, line);
+  endfunction
+
   function automatic void copy_events();
     ev_forward_hit = core.ev_forward_hit;
     ev_park_without_miss = core.ev_park_without_miss;
@@ -433,6 +477,7 @@ module ysmt_lsu_tb_top;
     window_start = arg("window_start", 300);
     window_end = arg("window_end", 1300);
     resets_wanted = arg("resets", 0);
+    tracing = arg("trace", 0);
     reset_gap = arg("reset_gap", 1500);
     cache = new();
     ref_model = new(cache);
@@ -495,6 +540,7 @@ module ysmt_lsu_tb_top;
           window_writes += dc_write_req.valid;
           foreach (release_out[t]) window_released += release_out[t].stores;
         end
+        if (tracing) trace_cycle();
         core.check_outputs(cycle, load_status, load_cpl, late_cpl, store_cpl, release_out, slot_req, careful,
                            write_error);
         core.ordering_events(cycle);
