@@ -25,7 +25,7 @@ class tb_thread;
   int unsigned careful_from;
   tb_op        careful_after;
   bit          careful_was;
-  int unsigned refetch_report_cycle;
+  bit          reported[int unsigned];
   bit          young_flush_pending;
 
   // Figures
@@ -349,7 +349,7 @@ class tb_core;
       end else if (chance_permille(mispredict_permille)) begin
         if (chance(flush_all_pct)) first = threads[t].head;
         else first = rand_range(threads[t].head, threads[t].next);
-        flush(threads[t], first, first == threads[t].head && chance(50), 1'b1, now);
+        flush(threads[t], first, first == threads[t].head && chance(50), threads[t].pattern != "litmus", now);
         threads[t].mispredicts++;
         count++;
       end
@@ -552,7 +552,7 @@ class tb_core;
       thread.careful_op = op;
       thread.careful_after = null;
     end
-    thread.refetch_report_cycle = now;
+    thread.reported[now] = 1'b1;
     if (op.is_store() && chance(young_flush_pct)) thread.young_flush_pending = 1'b1;
   endfunction
 
@@ -711,13 +711,13 @@ class tb_core;
                                        thread.careful_after.name()));
       end
       if (!must && thread.careful_op != null && now > thread.careful_from) thread.careful_op = null;
-      if (careful[t] && !thread.careful_was && !(thread.careful_op != null &&
-                                                  now == thread.refetch_report_cycle + 1))
+      if (careful[t] && !thread.careful_was && !(thread.careful_op != null && thread.reported.exists(now - 1)))
         ref_model.error(now, $sformatf("thread %0d enters careful mode with no refetch report", t));
       if (careful[t] && thread.careful_op != null && !thread.careful_op.killed && thread.young_flushed)
         ev_careful_held = 1'b1;
       if (thread.careful_op == null || thread.careful_op.killed) thread.young_flushed = 1'b0;
       thread.careful_was = careful[t];
+      thread.reported.delete(now - 1);
       if (write_error[t]) ref_model.write_error_pulses[t]++;
       if (write_error[t] != (ref_model.write_error_due.exists(now) && ref_model.write_error_due[now][t]))
         ref_model.error(now, $sformatf("thread %0d write error output %0d, a write answered error in the last cycle %0d",

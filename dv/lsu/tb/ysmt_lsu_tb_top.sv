@@ -488,6 +488,7 @@ module ysmt_lsu_tb_top;
       foreach (core.threads[t]) begin
         core.threads[t].active = t < 2;
         core.threads[t].target = 0;
+        core.threads[t].pattern = "litmus";
       end
     end
     $display("[lsu_tb] %s: mode %s, seed %0d, max %0d cycles", test_name, mode, seed, max_cycles);
