@@ -282,7 +282,7 @@ class tb_core;
       op.kill_cycle = now + 1;
       if (op.is_load()) thread.lq_used--;
       else thread.sq_used--;
-      if (op == thread.careful_after) thread.careful_after = null;
+      if (op == thread.careful_after && !op.completed) thread.careful_after = null;
     end
     if (first < thread.next) begin
       thread.lq_next = thread.prog[first].lq_idx;
