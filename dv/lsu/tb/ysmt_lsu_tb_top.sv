@@ -108,6 +108,12 @@ module ysmt_lsu_tb_top;
   paddr_t      location_x, location_y;
   size_e       litmus_size;
 
+  function automatic string fence_note();
+    string note;
+    note = fences ? " with fences" : "";
+    return note;
+  endfunction
+
   function automatic void fail_now(string message);
     ref_model.error(cycle, message);
   endfunction
@@ -277,7 +283,7 @@ module ysmt_lsu_tb_top;
     if (!histogram.exists(outcome)) histogram[outcome] = 0;
     histogram[outcome]++;
     if (forbidden) fail_now($sformatf("litmus %s%s iteration %0d: outcome %s is forbidden by RVWMO", litmus,
-                                      fences ? " with fences" : "", iteration, outcome));
+                                      fence_note(), iteration, outcome));
   endfunction
 
   // Drive random values on every input while the block is in reset, to show that none is taken
@@ -451,7 +457,7 @@ module ysmt_lsu_tb_top;
              ref_model.coherence_checks, ref_model.fence_checks, ref_model.stores_performed,
              ref_model.merged_writes);
     if (mode == "litmus") begin
-      $display("[lsu_tb] litmus %s%s, %0d iterations, outcomes:", litmus, fences ? " with fences" : "", iteration);
+      $display("[lsu_tb] litmus %s%s, %0d iterations, outcomes:", litmus, fence_note(), iteration);
       foreach (histogram[outcome]) $display("[lsu_tb]   %-24s %0d", outcome, histogram[outcome]);
     end
     if (resets_wanted != 0) $display("[lsu_tb] %0d resets of the block in traffic", resets_done);

@@ -1,0 +1,310 @@
+Load-store unit verification
+============================
+
+The load-store unit (LSU) is verified alone, at its top ``ysmt_lsu``, by one
+SystemVerilog testbench in ``dv/lsu/tb``. The testbench models the core and the
+data cache, and one transaction-level reference model checks every output of the
+block. The models and the tests were written from the interface chapter and the
+ordering chapter of the LSU, without reading the RTL. Expected values come from
+the reference model, never from the design.
+
+Testbench
+---------
+
+The top ``ysmt_lsu_tb_top`` instantiates the block with its default memory
+range and runs one loop per clock cycle. Just after the rising edge it drives
+every input of the cycle, and at the falling edge it samples every output,
+checks it and decides the inputs of the next cycle. Because the answer of the
+cache comes in the cycle after the request, the cache model answers from the
+requests it sampled in the previous cycle, and no input depends on an output of
+its own cycle.
+
+.. table:: Files
+
+   ================================  ==============================================================
+   File                              Content
+   ================================  ==============================================================
+   ``ysmt_lsu_tb_pkg.sv``            Random numbers, access kinds, instruction encoding, result
+                                     format
+   ``ysmt_lsu_tb_op.svh``            One memory micro-op: program content, life in the core, the
+                                     reference model's view
+   ``ysmt_lsu_tb_core.svh``          Core model of the four threads, and the checks of the
+                                     core-side ports
+   ``ysmt_lsu_tb_cache.svh``         Data cache model with memory, lines, fills, invalidations and
+                                     an external writer
+   ``ysmt_lsu_tb_ref.svh``           Reference model: load values, read coherence, fences, writes
+                                     and releases
+   ``ysmt_lsu_tb_top.sv``            Cycle loop, resets, litmus tests, target figures, cover points
+   ================================  ==============================================================
+
+Core model
+~~~~~~~~~~
+
+Each thread runs a program of loads (``LB`` to ``LWU``, ``FLW``, ``FLD``),
+stores (``SB`` to ``SD``, ``FSW``, ``FSD``) and fences. Addresses fall in a small
+window so that accesses alias often: most fall in the first 32 bytes of one
+line, some in the next line, and the rest spread over 16 other lines. Every
+store writes data whose bytes are unique among the last 256 stores of its
+thread, which lets the reference model tell which stores a write carries. The
+program is generated as it is dispatched, so a mispredict replaces the killed
+part with another path, while a refetch or a trap runs the same instructions
+again. A pattern plusarg replaces the random mix by a fixed access pattern, and
+``+only=KIND`` (a kind such as ``sb`` or ``flw``, or ``load``, ``store`` or
+``fence``) restricts the random mix to one kind to localize a failure.
+
+The core behaves as the interface chapter requires of it:
+
+* It dispatches one thread per cycle, one to four micro-ops in program order,
+  with ``seq`` rising by one to three, and only while it holds a credit for
+  each. It takes back the credits of killed entries at a flush and the others
+  from ``release_o``, usable in the next cycle.
+* It presents a load or store from the cycle after its dispatch, once a random
+  operand delay has passed, picking among the ready ones at random, so they
+  reach the block out of order. A load answered ``LoadConflict`` is presented
+  again. No load is presented in the second cycle after ``slot_req_o``.
+* It commits in order, one thread per cycle and up to four loads and four stores
+  and fences, every micro-op that has completed without exception or refetch
+  (fences from the cycle after their dispatch).
+* A micro-op with an exception at the head of its thread causes a trap flush,
+  and the program goes on after it. A micro-op with ``refetch`` at the head
+  empties the thread by a flush and runs again from itself.
+* Mispredicts flush at random points, sometimes with ``all`` set, and can meet a
+  commit, a presentation or another thread's flush in the same cycle.
+
+Cache model
+~~~~~~~~~~~
+
+The cache model holds the one copy of memory and follows the cache contract of
+the interface chapter. It answers every request in the next cycle. A read
+returns memory as at the start of its cycle, and a write answered
+``CacheDone`` changes memory at the end of its cycle. Every ``CacheMiss`` and
+``CacheBusy`` answer is followed by a fill of the line. Lines leave the cache by
+eviction, by a miss chosen at a read (the line is then invalidated), and by the
+external writer, which writes one to eight bytes in the window and invalidates
+the line in the same cycle.
+
+.. table:: Cache plusargs (default in parentheses)
+
+   ==========================================  ================================================
+   Plusarg                                     Meaning
+   ==========================================  ================================================
+   ``+miss_pct`` (5), ``+busy_pct`` (2),        Percent of reads answered miss (with an
+   ``+conflict_pct`` (3),                       eviction), busy, conflict or error. A read of a
+   ``+read_error_pct`` (0)                      line not present misses
+   ``+write_miss_pct`` (3),                     Percent of writes answered miss, busy, conflict
+   ``+write_busy_pct`` (2),                     or error
+   ``+write_conflict_pct`` (3),
+   ``+write_error_pct`` (0)
+   ``+miss_min``, ``+miss_max`` (4, 30)         Cycles from a miss answer to the fill
+   ``+busy_min``, ``+busy_max`` (1, 8)          Cycles from a busy answer to a fill
+   ``+evict_permille`` (10)                     Evictions per thousand cycles
+   ``+external_permille`` (10)                  External writes per thousand cycles
+   ``+cold`` (0)                                Start with no line present
+   ==========================================  ================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The reference model sees the transfers at the ports and the programs of the
+threads. The global memory order is the order of the writes that the cache
+model performs, including the external writer's. A load is placed in it at its
+cache read, in the cycle before its completion.
+
+.. table:: Checks
+
+   ===========================  ==================================================================
+   Check                        Rule
+   ===========================  ==================================================================
+   Status                       Exactly one status in A+2 for every load presented, also when it
+                                is killed. ``LoadConflict`` only after a cache conflict answer to
+                                that load
+   Completions                  A load completion in A+2 with every ``LoadHit`` of a live load,
+                                a late completion only for a parked live load, a store completion
+                                in A+2 for every live store, nothing for a killed micro-op from its
+                                flush cycle on. Fields as presented, data 0 and no refetch with an
+                                exception, cause 0 without one
+   Exceptions                   Causes 4 and 6 for misaligned accesses, 5 and 7 outside
+                                [``MemBase``, ``MemLimit``) on the 64-bit sum, cause 5 only after
+                                a read answered error, no cache read by a faulting load
+   Load value                   Each byte of a committed load comes from the youngest older store
+                                of its thread that was not performed before the load's read, or
+                                else from memory as at the start of the read cycle. The result is
+                                extended or NaN-boxed as the instruction gives
+   Read coherence               Two committed loads of one thread on a byte, with no store of the
+                                thread to it between them, never see writes in reverse
+                                coherence order
+   Fences                       A load younger than a fence reads no earlier than the fence's
+                                commit and after every older store's write. A store younger than
+                                a fence is not written before
+   Writes                       Every write carries the oldest committed unperformed store of its
+                                thread in its word, merged with every later committed store of
+                                the word before the next fence, with the youngest byte winning.
+                                No second write of the word while one is unanswered
+   No forwarding between        Follows from the load-value check, which takes bytes only from
+   threads                      memory and from the load's own thread
+   Releases                     ``release_o.loads`` equals the loads committed in the cycle
+                                before. Stores and fences are released in program order, only
+                                once performed or passed, and every credit is back at the end
+   Careful mode                 ``careful_o`` rises only in the cycle after a refetch report and
+                                stays high until the recorded micro-op is killed and the first
+                                load or store dispatched after that flush has completed, and is
+                                low in the cycle after that
+   Write errors                 ``write_error_o`` is high in Q+2 for exactly the writes answered
+                                error in Q+1
+   Slot requests                At most one ``slot_req_o`` in any eight cycles
+   Reset                        Every output idle while ``rst_ni`` is low, with random values on
+                                every input
+   ===========================  ==================================================================
+
+A test ends with ``PASS NAME`` when every thread has committed its program,
+every store is released and every credit is back. It fails at the first ten
+errors, at a block assertion, and by its watchdogs: no commit for
+``+watchdog`` cycles (3,000) or ``+max_cycles`` reached (200,000).
+
+Tests
+-----
+
+Every test runs on a fixed seed, listed with its plusargs in
+``dv/lsu/tests.list``.
+
+.. table:: Tests
+
+   ================================  ====================================================================
+   Test                              What it checks
+   ================================  ====================================================================
+   ``random_mix``, ``_s2``           Random programs on four threads, with cache answers of every kind
+   ``random_fences``                 One micro-op in five a fence
+   ``random_mispredicts``            Many mispredict flushes, a quarter with ``all`` set
+   ``random_one_thread``             One thread, so its queues fill and wrap
+   ``random_aliasing``               Nearly every access on one line, with external writes
+   ``random_long_delays``            Long operand delays, so the queues fill
+   ``random_cold_cache``             Every line missing at first, long miss latencies
+   ``random_only_sb``, ``_flw``      One access kind only
+   ``random_seq_wrap``               Long programs, so sequence numbers wrap
+   ``litmus_*``                      Litmus tests, below
+   ``l1_careful_load_before_store``  Review finding L1: a load that always reaches M before an older
+                                     aliasing store whose address waits about 30 cycles (a divide),
+                                     so every pair is refetched; the thread completes
+   ``l2_fence_careful_clear_in_m``   L2: fences, and careful mode, with the clearing event (fence
+                                     passing, older store presented, older load completing) in a
+                                     load's M cycle
+   ``l3_corr_older_miss_write``      L3: two loads of one word, the older one missing and late,
+                                     while another thread writes the word
+   ``l4_write_request_vs_read_m``    L4: another thread's writes to the line one cycle before, in and
+                                     one cycle after a load's read
+   ``l5_refetch_young_mispredict``   L5: a refetch report followed by a younger mispredict before the
+                                     refetch flush; careful mode must hold
+   ``l6_write_error_parked_load``    L6: write errors under traffic, with loads parked on a partial
+                                     overlap with the failing byte stores
+   ``l7_isolation_parked_loads``     L7: one thread with many parked loads against one that presents a
+                                     load every cycle
+   ``l8_drain_subword``,             L8: drain throughput with byte stores into one word and with
+   ``l8_drain_sequential``           sequential 8-byte stores
+   ``err_misaligned``                Misaligned loads and stores, trap flushes
+   ``err_out_of_range``              Accesses below, above and far above the memory range
+   ``err_read_error``                Cache read errors
+   ``err_write_error``               Cache write errors after commit, under traffic
+   ``reset_mid_traffic``             Five resets of the block in traffic, each followed by a dispatch
+                                     in the first cycle after reset and a load in the next
+   ``target_*``                      Target measurements, below
+   ================================  ====================================================================
+
+Litmus tests
+~~~~~~~~~~~~
+
+A litmus test runs its two small programs on threads 0 and 1 for 300
+iterations. Each iteration clears the locations, starts the threads at random
+offsets with random operand delays and random cache answers, and waits until
+both threads have committed and drained. The outcome is then checked against
+the set that RVWMO allows, and the histogram of outcomes is printed. Every
+test runs without fences and with a ``fence rw,rw`` between the two accesses of
+each thread. The locations ``x`` and ``y`` lie in one line or in two, and the
+access size is chosen per iteration.
+
+.. table:: Litmus tests and forbidden outcomes
+
+   ========  ===================================  ===================================  ============================
+   Test      Thread 0                             Thread 1                             Forbidden
+   ========  ===================================  ===================================  ============================
+   ``mp``    x = 1, y = 1                         r1 = y, r2 = x                       r1 = 1, r2 = 0 with fences
+   ``sb``    x = 1, r1 = y                        y = 1, r2 = x                        r1 = 0, r2 = 0 with fences
+   ``lb``    r1 = x, y = 1                        r2 = y, x = 1                        r1 = 1, r2 = 1 with fences
+   ``corr``  x = 1                                r1 = x, r2 = x                       r1 = 1, r2 = 0
+   ``cowr``  x = 1, r1 = x                        x = 2                                r1 = 0, or r1 = 2 with x = 1
+                                                                                       at the end
+   ``coww``  x = 1, x = 2                         r1 = x, r2 = x                       x not 2 at the end, r1 > r2
+   ``2p2w``  x = 1, y = 2                         y = 1, x = 2                         x = 1, y = 1 at the end with
+                                                                                       fences
+   ========  ===================================  ===================================  ============================
+
+Targets
+~~~~~~~
+
+Each target test prints the measured figure in a line that begins with
+``[lsu_tb] target``. The figures are measured over cycles 300 to 1,300 of the
+run, after the queues have filled.
+
+.. table:: Target tests
+
+   ===============================  ==============================================================
+   Test                             Target and measurement
+   ===============================  ==============================================================
+   ``target_load_store_rate``       One load and one store accepted per cycle with all hits: one
+                                    thread presents a load and a store in every cycle of the window
+   ``l8_drain_sequential``          One write drained per cycle: one thread stores sequential
+                                    8-byte words; stores accepted in every cycle, and released per
+                                    cycle over the window (less one queue of margin)
+   ``l8_drain_subword``             The same with byte stores into one word, drained by merging
+   ``target_hit_forward_latency``   Status and hit data in A+2, forwarding included: checked for
+                                    every load of every test, and this test makes most loads
+                                    forward
+   ``l7_isolation_parked_loads``    Parked loads take at most one load-port slot in eight, and no
+                                    load of another thread is answered conflict for them
+   ``target_progress``              The oldest ready parked load of a thread enters A within 40
+                                    cycles of its fill, with a fourth thread presenting a load every
+                                    cycle
+   ``target_refetch_progress``      A thread refetched again and again, with mispredicts, completes
+                                    its program
+   ===============================  ==============================================================
+
+Cover points
+------------
+
+The cover points of this test plan are the labelled cover properties at the end
+of ``ysmt_lsu_tb_top.sv``. ``dv/lsu/cover_points.txt`` names the test that must
+reach each. They cover forwarding, parking without a miss, late completions,
+conflicts, a fill in a load's W and an invalidation in its M, every kind of
+refetch report, careful mode held across a younger mispredict, the L2 and L4
+timings, merged writes, write retries and errors, every exception, a load
+presented in its flush cycle, a flush and a commit of one thread in one cycle,
+flushes of two threads in one cycle, flushes with ``all``, sequence wrap, full
+queues, slot requests, a reset in traffic and an access in the first cycle after
+it.
+
+Running the tests
+-----------------
+
+``make test-lsu`` builds the testbench once with Verilator and runs every test
+of ``dv/lsu/tests.list``, a few at a time, each into its own log in
+``build/lsu/logs``. You can run single tests by name::
+
+   bash dv/lsu/run.sh random_mix litmus_mp_fence
+
+``YSMT_JOBS`` sets the number of build and run jobs. A test passes when its log
+ends with ``PASS NAME``. A test listed in ``dv/lsu/known_failures.list`` with its
+reason is reported as a known issue and does not fail the run. Any other
+failure, a missing verdict line, a crash or a time-out fails it.
+``make coverage-lsu`` runs the same tests with ``YSMT_COVERAGE=1`` on a model
+built with line, branch and user coverage, and writes
+``build/coverage/data/lsu_<test>.dat`` for the coverage report.
+
+To look into a failure, run the binary with the plusargs of the test and
+``+trace=1``, which prints every transfer at the ports cycle by cycle::
+
+   build/lsu/obj/Vysmt_lsu_tb_top +test=x +mode=random +seed=5 +ops=3000 +threads=1 +trace=1
+
+``+threads`` is a mask of the threads that run, ``+ops`` the program length
+(``+opsN`` for thread N), and ``+pattern`` or ``+patternN`` a fixed access
+pattern (``careful_store``, ``reads_twice``, ``writer``, ``fence_mix``,
+``partial``, ``stream``, ``seq_sd``, ``subword``, ``miss_loads``,
+``hit_loads``, ``forward``).
