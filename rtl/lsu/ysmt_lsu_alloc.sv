@@ -5,37 +5,37 @@
 module ysmt_lsu_alloc
   import ysmt_lsu_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Core side
-  input  lsu_dispatch_t                  dispatch_i,
-  input  lsu_commit_t                    commit_i,
-  input  lsu_flush_t   [NumThreads-1:0] flush_i,
-  output lsu_release_t [NumThreads-1:0] release_o,
+    // Core side
+    input  lsu_dispatch_t                  dispatch_i,
+    input  lsu_commit_t                    commit_i,
+    input  lsu_flush_t    [NumThreads-1:0] flush_i,
+    output lsu_release_t  [NumThreads-1:0] release_o,
 
-  // Queue state
-  input lq_vec_t [NumThreads-1:0]                lq_valid_i,
-  input lq_vec_t [NumThreads-1:0]                lq_done_i,
-  input seq_t    [NumThreads-1:0][LqEntries-1:0] lq_seq_i,
-  input sq_vec_t [NumThreads-1:0]                sq_valid_i,
-  input sq_vec_t [NumThreads-1:0]                sq_committed_i,
-  input sq_vec_t [NumThreads-1:0]                sq_performed_i,
-  input seq_t    [NumThreads-1:0][SqEntries-1:0] sq_seq_i,
+    // Queue state
+    input lq_vec_t [NumThreads-1:0]                lq_valid_i,
+    input lq_vec_t [NumThreads-1:0]                lq_done_i,
+    input seq_t    [NumThreads-1:0][LqEntries-1:0] lq_seq_i,
+    input sq_vec_t [NumThreads-1:0]                sq_valid_i,
+    input sq_vec_t [NumThreads-1:0]                sq_committed_i,
+    input sq_vec_t [NumThreads-1:0]                sq_performed_i,
+    input seq_t    [NumThreads-1:0][SqEntries-1:0] sq_seq_i,
 
-  // Entry allocation, commit and free
-  output lq_vec_t      [NumThreads-1:0] lq_alloc_o,
-  output load_alloc_t  [ LqEntries-1:0] lq_alloc_data_o,
-  output lq_vec_t      [NumThreads-1:0] lq_free_o,
-  output sq_vec_t      [NumThreads-1:0] sq_alloc_o,
-  output store_alloc_t [ SqEntries-1:0] sq_alloc_data_o,
-  output sq_vec_t      [NumThreads-1:0] sq_commit_o,
-  output sq_vec_t      [NumThreads-1:0] sq_free_o,
-  output lq_idx_t      [NumThreads-1:0] lq_head_o,
-  output sq_idx_t      [NumThreads-1:0] sq_head_o
+    // Entry allocation, commit and free
+    output lq_vec_t      [NumThreads-1:0] lq_alloc_o,
+    output load_alloc_t  [ LqEntries-1:0] lq_alloc_data_o,
+    output lq_vec_t      [NumThreads-1:0] lq_free_o,
+    output sq_vec_t      [NumThreads-1:0] sq_alloc_o,
+    output store_alloc_t [ SqEntries-1:0] sq_alloc_data_o,
+    output sq_vec_t      [NumThreads-1:0] sq_commit_o,
+    output sq_vec_t      [NumThreads-1:0] sq_free_o,
+    output lq_idx_t      [NumThreads-1:0] lq_head_o,
+    output sq_idx_t      [NumThreads-1:0] sq_head_o
 );
 
   // Queue pointers per thread
@@ -59,7 +59,7 @@ module ysmt_lsu_alloc
   sq_count_t dispatched_stores;
 
   always_comb begin
-    dispatched_loads = '0;
+    dispatched_loads  = '0;
     dispatched_stores = '0;
     for (int slot = 0; slot < DispatchWidth; slot++) begin
       slot_load[slot] = dispatch_i.valid && dispatch_i.slot[slot].valid &&
@@ -101,9 +101,9 @@ module ysmt_lsu_alloc
   end
 
   // Commit, kill and release per thread
-  lq_vec_t [NumThreads-1:0] lq_commit;
-  lq_vec_t [NumThreads-1:0] lq_kill;
-  sq_vec_t [NumThreads-1:0] sq_kill;
+  lq_vec_t   [NumThreads-1:0] lq_commit;
+  lq_vec_t   [NumThreads-1:0] lq_kill;
+  sq_vec_t   [NumThreads-1:0] sq_kill;
   sq_count_t [NumThreads-1:0] sq_released;
 
   always_comb begin
@@ -113,49 +113,49 @@ module ysmt_lsu_alloc
     lq_count_t lq_killed;
     sq_count_t sq_killed;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      loads = '0;
+      loads  = '0;
       stores = '0;
       if (commit_i.valid && commit_i.thread == ThreadW'(thread)) begin
-        loads = commit_i.loads;
+        loads  = commit_i.loads;
         stores = commit_i.stores;
       end
 
       // Mark the committed entries from the head and the commit pointer
       lq_killed = '0;
       for (int entry = 0; entry < LqEntries; entry++) begin
-        lq_commit[thread][entry] = 32'(lq_entry_t'(entry) - lq_head_q[thread][LqEntryW-1:0]) <
-            32'(loads);
+        lq_commit[thread][entry] =
+            32'(lq_offset(lq_entry_t'(entry), lq_head_q[thread][LqEntryW-1:0])) < 32'(loads);
         lq_kill[thread][entry] = lq_valid_i[thread][entry] && !lq_commit[thread][entry] &&
             flush_kills(flush_i[thread], lq_seq_i[thread][entry]);
         lq_killed = lq_killed + lq_count_t'(lq_kill[thread][entry]);
       end
       sq_killed = '0;
       for (int entry = 0; entry < SqEntries; entry++) begin
-        sq_commit_o[thread][entry] = 32'(sq_entry_t'(entry) - sq_commit_q[thread][SqEntryW-1:0])
-            < 32'(stores);
+        sq_commit_o[thread][entry] =
+            32'(sq_offset(sq_entry_t'(entry), sq_commit_q[thread][SqEntryW-1:0])) < 32'(stores);
         sq_kill[thread][entry] = sq_valid_i[thread][entry] && !sq_committed_i[thread][entry] &&
             !sq_commit_o[thread][entry] && flush_kills(flush_i[thread], sq_seq_i[thread][entry]);
         sq_killed = sq_killed + sq_count_t'(sq_kill[thread][entry]);
       end
 
       // Release the performed stores and fences in order from the head
-      unperformed = sq_first(~(sq_valid_i[thread] & sq_performed_i[thread]),
-                             sq_head_q[thread][SqEntryW-1:0]);
-      sq_released[thread] = unperformed.valid ?
-          sq_count_t'(unperformed.entry - sq_head_q[thread][SqEntryW-1:0]) :
-          sq_count_t'(SqEntries);
+      unperformed =
+          sq_first(~(sq_valid_i[thread] & sq_performed_i[thread]), sq_head_q[thread][SqEntryW-1:0]);
+      sq_released[thread] = unperformed.valid ? sq_count_t
+          '(sq_offset(unperformed.entry, sq_head_q[thread][SqEntryW-1:0])) : sq_count_t'(SqEntries);
       for (int entry = 0; entry < SqEntries; entry++) begin
         sq_free_o[thread][entry] = sq_kill[thread][entry] ||
-            32'(sq_entry_t'(entry) - sq_head_q[thread][SqEntryW-1:0]) < 32'(sq_released[thread]);
+            32'(sq_offset(sq_entry_t'(entry), sq_head_q[thread][SqEntryW-1:0])) <
+            32'(sq_released[thread]);
       end
-      lq_free_o[thread] = lq_commit[thread] | lq_kill[thread];
+      lq_free_o[thread]   = lq_commit[thread] | lq_kill[thread];
 
       // Move the pointers, rewinding the tails over the killed entries
-      lq_head_d[thread] = lq_head_q[thread] + LqIdxW'(loads);
-      sq_head_d[thread] = sq_head_q[thread] + SqIdxW'(sq_released[thread]);
+      lq_head_d[thread]   = lq_head_q[thread] + LqIdxW'(loads);
+      sq_head_d[thread]   = sq_head_q[thread] + SqIdxW'(sq_released[thread]);
       sq_commit_d[thread] = sq_commit_q[thread] + SqIdxW'(stores);
-      lq_tail_d[thread] = lq_tail_q[thread] - LqIdxW'(lq_killed);
-      sq_tail_d[thread] = sq_tail_q[thread] - SqIdxW'(sq_killed);
+      lq_tail_d[thread]   = lq_tail_q[thread] - LqIdxW'(lq_killed);
+      sq_tail_d[thread]   = sq_tail_q[thread] - SqIdxW'(sq_killed);
       if (dispatch_i.valid && dispatch_i.thread == ThreadW'(thread)) begin
         lq_tail_d[thread] = lq_tail_d[thread] + LqIdxW'(dispatched_loads);
         sq_tail_d[thread] = sq_tail_d[thread] + SqIdxW'(dispatched_stores);
@@ -168,19 +168,19 @@ module ysmt_lsu_alloc
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lq_head_q <= '0;
-      lq_tail_q <= '0;
-      sq_head_q <= '0;
+      lq_head_q   <= '0;
+      lq_tail_q   <= '0;
+      sq_head_q   <= '0;
       sq_commit_q <= '0;
-      sq_tail_q <= '0;
-      release_q <= '0;
+      sq_tail_q   <= '0;
+      release_q   <= '0;
     end else begin
-      lq_head_q <= lq_head_d;
-      lq_tail_q <= lq_tail_d;
-      sq_head_q <= sq_head_d;
+      lq_head_q   <= lq_head_d;
+      lq_tail_q   <= lq_tail_d;
+      sq_head_q   <= sq_head_d;
       sq_commit_q <= sq_commit_d;
-      sq_tail_q <= sq_tail_d;
-      release_q <= release_d;
+      sq_tail_q   <= sq_tail_d;
+      release_q   <= release_d;
     end
   end
 
@@ -228,12 +228,13 @@ module ysmt_lsu_alloc
   end
 
   `YSMT_ASSERT(DispatchIntoFreeEntry, dispatch_i.valid |-> dispatch_free_ok)
-  `YSMT_ASSERT(DispatchAtTail, dispatch_i.valid && !flush_i[dispatch_i.thread].valid |->
-               dispatch_order_ok)
+  `YSMT_ASSERT(DispatchAtTail,
+               dispatch_i.valid && !flush_i[dispatch_i.thread].valid |-> dispatch_order_ok)
   `YSMT_ASSERT(DispatchSlotsPrefix, dispatch_i.valid |-> dispatch_prefix_ok)
   `YSMT_ASSERT(DispatchNotEmpty, dispatch_i.valid |-> dispatch_i.slot[0].valid)
   for (genvar slot = 0; slot < DispatchWidth; slot++) begin : gen_slot
-    `YSMT_ASSERT(DispatchKnownKind, dispatch_i.valid && dispatch_i.slot[slot].valid |->
+    `YSMT_ASSERT(DispatchKnownKind,
+                 dispatch_i.valid && dispatch_i.slot[slot].valid |->
                  dispatch_i.slot[slot].kind inside {MemLoad, MemStore, MemFence})
   end
 
@@ -249,19 +250,17 @@ module ysmt_lsu_alloc
   end
 
   `YSMT_ASSERT(CommitLoadsExist, commit_i.valid |-> 32'(commit_i.loads) <= 32'(commit_lq_room))
-  `YSMT_ASSERT(CommitStoresExist, commit_i.valid |->
-               32'(commit_i.stores) <= 32'(commit_sq_room))
+  `YSMT_ASSERT(CommitStoresExist, commit_i.valid |-> 32'(commit_i.stores) <= 32'(commit_sq_room))
   `YSMT_ASSERT(CommitLoadsCompleted, commit_i.valid |-> commit_loads_done)
 
   // Occupancy never exceeds the credits, releases stay behind the commit pointer
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_check
     `YSMT_ASSERT(LoadCredits, 32'(lq_idx_t'(lq_tail_q[thread] - lq_head_q[thread])) <= LqEntries)
-    `YSMT_ASSERT(StoreCredits, 32'(sq_idx_t'(sq_tail_q[thread] - sq_head_q[thread])) <=
-                 SqEntries)
-    `YSMT_ASSERT(StoreReleaseInOrder, 32'(sq_idx_t'(sq_commit_q[thread] - sq_head_q[thread])) <=
-                 SqEntries)
-    `YSMT_ASSERT(ReleaseOnlyCommitted, (sq_free_o[thread] & ~sq_kill[thread] &
-                                        ~sq_committed_i[thread]) == '0)
+    `YSMT_ASSERT(StoreCredits, 32'(sq_idx_t'(sq_tail_q[thread] - sq_head_q[thread])) <= SqEntries)
+    `YSMT_ASSERT(StoreReleaseInOrder,
+                 32'(sq_idx_t'(sq_commit_q[thread] - sq_head_q[thread])) <= SqEntries)
+    `YSMT_ASSERT(ReleaseOnlyCommitted,
+                 (sq_free_o[thread] & ~sq_kill[thread] & ~sq_committed_i[thread]) == '0)
     `YSMT_ASSERT(KillOnlyUncommitted, (sq_kill[thread] & sq_committed_i[thread]) == '0)
   end
 `endif

@@ -5,29 +5,29 @@
 module ysmt_lsu_drain
   import ysmt_lsu_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Store queue state
-  input store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_i,
-  input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_i,
-  input sq_point_t    [NumThreads-1:0]                fence_i,
-  input sq_idx_t      [NumThreads-1:0]                head_i,
+    // Store queue state
+    input store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_i,
+    input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_i,
+    input sq_point_t    [NumThreads-1:0]                fence_i,
+    input sq_idx_t      [NumThreads-1:0]                head_i,
 
-  // Store queue updates
-  output store_group_t                  send_o,
-  output store_group_t                  answer_o,
-  output cache_answer_e                 answer_kind_o,
-  output sq_vec_t      [NumThreads-1:0] pass_o,
-  output sq_vec_t      [NumThreads-1:0] performed_o,
+    // Store queue updates
+    output store_group_t                   send_o,
+    output store_group_t                   answer_o,
+    output cache_answer_e                  answer_kind_o,
+    output sq_vec_t       [NumThreads-1:0] pass_o,
+    output sq_vec_t       [NumThreads-1:0] performed_o,
 
-  // Data cache and core
-  output dc_write_req_t  dc_write_o,
-  input  dc_write_resp_t dc_write_i,
-  output thread_mask_t   write_error_o
+    // Data cache and core
+    output dc_write_req_t  dc_write_o,
+    input  dc_write_resp_t dc_write_i,
+    output thread_mask_t   write_error_o
 );
 
   store_group_t answer_q;
@@ -101,7 +101,7 @@ module ysmt_lsu_drain
 
     // Take each byte from the youngest store of the group that writes it
     always_comb begin
-      sq_vec_t writes;
+      sq_vec_t  writes;
       sq_pick_t youngest;
       group_mask[thread] = '0;
       group_data[thread] = '0;
@@ -136,13 +136,13 @@ module ysmt_lsu_drain
     end
 
     `YSMT_ASSERT(StoreWordOrder, send_o.valid && send_o.thread == thread |-> order_ok)
-    `YSMT_ASSERT(StorePastFence, send_o.valid && send_o.thread == thread |->
-                 (behind_fence & send_o.entries) == '0)
+    `YSMT_ASSERT(StorePastFence,
+                 send_o.valid && send_o.thread == thread |-> (behind_fence & send_o.entries) == '0)
 `endif
 
     // Pass a committed fence once every older store is performed
     always_comb begin
-      sq_vec_t pending;
+      sq_vec_t  pending;
       sq_pick_t first;
       for (int entry = 0; entry < SqEntries; entry++) begin
         pending[entry] = entries_i[thread][entry].valid &&
@@ -193,7 +193,7 @@ module ysmt_lsu_drain
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      performed_o[thread] = pass_o[thread];
+      performed_o[thread]   = pass_o[thread];
       write_error_d[thread] = 1'b0;
       if (answer_q.valid && answer_q.thread == ThreadW'(thread)) begin
         if (dc_write_i.answer == CacheDone || dc_write_i.answer == CacheError) begin
@@ -222,8 +222,7 @@ module ysmt_lsu_drain
   // Assertions
 `ifndef SYNTHESIS
   `YSMT_ASSERT(WriteAnswerOnce, dc_write_i.valid == answer_q.valid)
-  `YSMT_ASSERT(WriteAnswerKnown, dc_write_i.valid |-> dc_write_i.answer inside {CacheDone,
-               CacheMiss, CacheBusy, CacheConflict, CacheError})
+  `YSMT_ASSERT(WriteAnswerKnown, dc_write_i.valid |-> dc_write_i.answer <= CacheError)
   `YSMT_ASSERT(WriteWholeMask, dc_write_o.valid |-> dc_write_o.mask != '0)
   `YSMT_ASSERT(WriteGroupNonEmpty, send_o.valid |-> send_o.entries != '0)
 `endif

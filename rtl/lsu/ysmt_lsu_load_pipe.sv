@@ -5,43 +5,43 @@
 module ysmt_lsu_load_pipe
   import ysmt_lsu_pkg::*;
 #(
-  parameter paddr_t MemBase = DefaultMemBase,
-  parameter paddr_t MemLimit = DefaultMemLimit
+    parameter paddr_t MemBase  = DefaultMemBase,
+    parameter paddr_t MemLimit = DefaultMemLimit
 ) (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Core side
-  input  lsu_load_req_t                  load_i,
-  input  lsu_flush_t   [NumThreads-1:0] flush_i,
-  output lsu_status_t                    load_status_o,
-  output lsu_cpl_t                       load_cpl_o,
-  output lsu_cpl_t                       late_cpl_o,
+    // Core side
+    input  lsu_load_req_t                  load_i,
+    input  lsu_flush_t    [NumThreads-1:0] flush_i,
+    output lsu_status_t                    load_status_o,
+    output lsu_cpl_t                       load_cpl_o,
+    output lsu_cpl_t                       late_cpl_o,
 
-  // Load queue
-  input  load_replay_t                  replay_i,
-  output load_issue_t                   issue_o,
-  output load_mark_t                    mark_o,
-  output load_finish_t                  finish_o,
-  output line_search_t                  line_search_o,
-  input  logic                          line_search_hit_i,
-  input  lq_vec_t      [NumThreads-1:0] hold_fence_i,
-  input  lq_vec_t      [NumThreads-1:0] hold_careful_i,
+    // Load queue
+    input  load_replay_t                  replay_i,
+    output load_issue_t                   issue_o,
+    output load_mark_t                    mark_o,
+    output load_finish_t                  finish_o,
+    output line_search_t                  line_search_o,
+    input  logic                          line_search_hit_i,
+    input  lq_vec_t      [NumThreads-1:0] hold_fence_i,
+    input  lq_vec_t      [NumThreads-1:0] hold_careful_i,
 
-  // Store queue
-  output store_search_t store_search_o,
-  input  store_match_t  store_match_i,
-  output thread_t       forward_thread_o,
-  output sq_entry_t     forward_entry_o,
-  input  xlen_t         forward_data_i,
-  input  byte_mask_t    forward_mask_i,
+    // Store queue
+    output store_search_t store_search_o,
+    input  store_match_t  store_match_i,
+    output thread_t       forward_thread_o,
+    output sq_entry_t     forward_entry_o,
+    input  xlen_t         forward_data_i,
+    input  byte_mask_t    forward_mask_i,
 
-  // Data cache
-  output dc_read_req_t  dc_read_o,
-  input  dc_read_resp_t dc_read_i
+    // Data cache
+    output dc_read_req_t  dc_read_o,
+    input  dc_read_resp_t dc_read_i
 );
 
   // Memory range as 64-bit bounds
@@ -100,7 +100,7 @@ module ysmt_lsu_load_pipe
   logic out_of_range;
   logic kill_a;
 
-  assign take_port = load_i.valid;
+  assign take_port   = load_i.valid;
   assign take_replay = !load_i.valid && replay_i.valid;
 
   // Add base and offset, then check alignment and range
@@ -112,7 +112,7 @@ module ysmt_lsu_load_pipe
       address = XLen'(replay_i.fields.addr);
       size = replay_i.fields.size;
     end
-    misaligned = !access_aligned(address[WordOffsetW-1:0], size);
+    misaligned   = !access_aligned(address[WordOffsetW-1:0], size);
     out_of_range = address < RangeBase || address >= RangeLimit;
   end
 
@@ -148,33 +148,33 @@ module ysmt_lsu_load_pipe
       m_d.zero_extend = replay_i.fields.zero_extend;
       m_d.fp = replay_i.fields.fp;
     end
-    kill_a = flush_kills(flush_i[m_d.thread], m_d.seq);
+    kill_a   = flush_kills(flush_i[m_d.thread], m_d.seq);
     m_d.live = m_d.valid && !kill_a;
   end
 
   // Write the entry and register the cache read
   assign issue_o = '{
-      valid: m_d.live,
-      port: take_port,
-      thread: m_d.thread,
-      entry: m_d.entry,
-      rob_idx: m_d.rob_idx,
-      dst_class: m_d.dst_class,
-      dst: m_d.dst,
-      addr: m_d.addr,
-      size: m_d.size,
-      zero_extend: m_d.zero_extend,
-      fp: m_d.fp,
-      mask: m_d.mask
-  };
+          valid: m_d.live,
+          port: take_port,
+          thread: m_d.thread,
+          entry: m_d.entry,
+          rob_idx: m_d.rob_idx,
+          dst_class: m_d.dst_class,
+          dst: m_d.dst,
+          addr: m_d.addr,
+          size: m_d.size,
+          zero_extend: m_d.zero_extend,
+          fp: m_d.fp,
+          mask: m_d.mask
+      };
 
   // A port load killed in A still reads, so that its status is a real answer
   assign read_d = '{
-      valid: m_d.valid && !m_d.exception && (m_d.live || m_d.port),
-      thread: m_d.thread,
-      addr: m_d.addr,
-      size: m_d.size
-  };
+          valid: m_d.valid && !m_d.exception && (m_d.live || m_d.port),
+          thread: m_d.thread,
+          addr: m_d.addr,
+          size: m_d.size
+      };
 
   // M: search the older stores and the younger loads of the thread
   logic live_m;
@@ -187,23 +187,23 @@ module ysmt_lsu_load_pipe
   assign live_m = m_q.live && !flush_kills(flush_i[m_q.thread], m_q.seq);
 
   assign store_search_o = '{
-      valid: m_q.valid && !m_q.exception,
-      thread: m_q.thread,
-      bound: m_q.sq_idx,
-      word: addr_word(m_q.addr),
-      mask: m_q.mask
-  };
+          valid: m_q.valid && !m_q.exception,
+          thread: m_q.thread,
+          bound: m_q.sq_idx,
+          word: addr_word(m_q.addr),
+          mask: m_q.mask
+      };
 
   assign line_search_o = '{
-      valid: m_q.valid && !m_q.exception,
-      thread: m_q.thread,
-      lq_idx: m_q.lq_idx,
-      line: addr_line(m_q.addr)
-  };
+          valid: m_q.valid && !m_q.exception,
+          thread: m_q.thread,
+          lq_idx: m_q.lq_idx,
+          line: addr_line(m_q.addr)
+      };
 
   // Park on a fence, on careful mode or on a partial overlap, else forward or read
   always_comb begin
-    hold_fence = hold_fence_i[m_q.thread][m_q.entry];
+    hold_fence   = hold_fence_i[m_q.thread][m_q.entry];
     hold_careful = hold_careful_i[m_q.thread][m_q.entry];
     if (hold_fence) begin
       reason = ParkFence;
@@ -219,15 +219,15 @@ module ysmt_lsu_load_pipe
   end
 
   assign mark_o = '{
-      valid: m_q.valid && live_m && !m_q.exception,
-      thread: m_q.thread,
-      entry: m_q.entry,
-      park: park,
-      reason: reason,
-      wait_store: store_match_i.entry,
-      forwarded: forward,
-      source: store_match_i.idx
-  };
+          valid: m_q.valid && live_m && !m_q.exception,
+          thread: m_q.thread,
+          entry: m_q.entry,
+          park: park,
+          reason: reason,
+          wait_store: store_match_i.entry,
+          forwarded: forward,
+          source: store_match_i.idx
+      };
 
   always_comb begin
     w_d = m_q;
@@ -256,7 +256,7 @@ module ysmt_lsu_load_pipe
 
   always_comb begin
     outcome = FinishPerformed;
-    status = LoadHit;
+    status  = LoadHit;
     if (w_q.exception) begin
       outcome = FinishFault;
     end else if (lookup_q.parked) begin
@@ -266,17 +266,17 @@ module ysmt_lsu_load_pipe
         CacheDone: outcome = FinishPerformed;
         CacheMiss: begin
           outcome = FinishMiss;
-          status = LoadMiss;
+          status  = LoadMiss;
         end
         CacheBusy: begin
           outcome = FinishBusy;
-          status = LoadMiss;
+          status  = LoadMiss;
         end
         CacheConflict: begin
           outcome = w_q.port ? FinishRetry : FinishRequeue;
-          status = LoadConflict;
+          status  = LoadConflict;
         end
-        default: outcome = FinishFault;
+        default:   outcome = FinishFault;
       endcase
     end
     complete = w_q.valid && live_w && !lookup_q.parked &&
@@ -284,11 +284,11 @@ module ysmt_lsu_load_pipe
   end
 
   assign finish_o = '{
-      valid: w_q.valid && live_w && !lookup_q.parked,
-      thread: w_q.thread,
-      entry: w_q.entry,
-      outcome: outcome
-  };
+          valid: w_q.valid && live_w && !lookup_q.parked,
+          thread: w_q.thread,
+          entry: w_q.entry,
+          outcome: outcome
+      };
 
   // Merge the forwarded bytes, shift the load's bytes down and extend them
   always_comb begin
@@ -298,9 +298,10 @@ module ysmt_lsu_load_pipe
     end
     shifted = word >> {w_q.addr[WordOffsetW-1:0], 3'b000};
     unique case (w_q.size)
-      Size1: result = w_q.zero_extend ? XLen'(shifted[7:0]) : {{(XLen - 8) {shifted[7]}},
-                                                                  shifted[7:0]};
-      Size2: result = w_q.zero_extend ? XLen'(shifted[15:0]) : {{(XLen - 16) {shifted[15]}},
+      Size1:
+      result = w_q.zero_extend ? XLen'(shifted[7:0]) : {{(XLen - 8) {shifted[7]}}, shifted[7:0]};
+      Size2:
+      result = w_q.zero_extend ? XLen'(shifted[15:0]) : {{(XLen - 16) {shifted[15]}},
                                                                    shifted[15:0]};
       Size4: begin
         if (w_q.fp) begin
@@ -340,11 +341,11 @@ module ysmt_lsu_load_pipe
   end
 
   assign load_status_o = '{
-      valid: w_q.valid && w_q.port,
-      thread: w_q.thread,
-      seq: w_q.seq,
-      status: status
-  };
+          valid: w_q.valid && w_q.port,
+          thread: w_q.thread,
+          seq: w_q.seq,
+          status: status
+      };
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,8 +367,8 @@ module ysmt_lsu_load_pipe
   // Assertions
 `ifndef SYNTHESIS
   `YSMT_ASSERT(ReadAnswerOnce, dc_read_i.valid == (w_q.valid && lookup_q.read))
-  `YSMT_ASSERT(ReadAnswerKnown, dc_read_i.valid |-> dc_read_i.answer inside {CacheDone,
-               CacheMiss, CacheBusy, CacheConflict, CacheError})
+  `YSMT_ASSERT(ReadAnswerKnown, dc_read_i.valid |-> dc_read_i.answer <= CacheError)
+
   // Follow every port load to its status two cycles later
   logic [1:0] port_seen_q;
 
@@ -382,13 +383,13 @@ module ysmt_lsu_load_pipe
   `YSMT_ASSERT(StatusForEveryPortLoad, port_seen_q[1] == load_status_o.valid)
   `YSMT_ASSERT(OneCompletionPort, !(load_cpl_o.valid && late_cpl_o.valid))
   `YSMT_ASSERT(LateOnlyFromEntry, late_cpl_o.valid |-> !w_q.port)
-  `YSMT_ASSERT(HitCompletes, load_status_o.valid && load_status_o.status == LoadHit && live_w
-               |-> load_cpl_o.valid)
-  `YSMT_ASSERT(ForwardSameThread, lookup_q.forward && w_q.valid |->
-               forward_thread_o == w_q.thread)
+  `YSMT_ASSERT(
+      HitCompletes,
+      load_status_o.valid && load_status_o.status == LoadHit && live_w |-> load_cpl_o.valid)
+  `YSMT_ASSERT(ForwardSameThread, lookup_q.forward && w_q.valid |-> forward_thread_o == w_q.thread)
   `YSMT_ASSERT(ReplayOnlyOnFreePort, take_replay |-> !load_i.valid)
-  `YSMT_ASSERT(FpLoadSize, load_i.valid && load_fp(load_i.insn) |->
-               access_size(load_i.insn) inside {Size4, Size8})
+  `YSMT_ASSERT(FpLoadSize, load_i.valid && load_fp(load_i.insn) |-> access_size(load_i.insn
+                           ) inside {Size4, Size8})
 `endif
 
 endmodule

@@ -5,52 +5,52 @@
 module ysmt_lsu_load_queue
   import ysmt_lsu_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Allocation and free
-  input lq_vec_t     [NumThreads-1:0] alloc_i,
-  input load_alloc_t [ LqEntries-1:0] alloc_data_i,
-  input lq_vec_t     [NumThreads-1:0] free_i,
-  input lq_idx_t     [NumThreads-1:0] head_i,
+    // Allocation and free
+    input lq_vec_t     [NumThreads-1:0] alloc_i,
+    input load_alloc_t [ LqEntries-1:0] alloc_data_i,
+    input lq_vec_t     [NumThreads-1:0] free_i,
+    input lq_idx_t     [NumThreads-1:0] head_i,
 
-  // Load pipeline updates in A, M and W
-  input load_issue_t  issue_i,
-  input load_mark_t   mark_i,
-  input load_finish_t finish_i,
+    // Load pipeline updates in A, M and W
+    input load_issue_t  issue_i,
+    input load_mark_t   mark_i,
+    input load_finish_t finish_i,
 
-  // Cache events, performed stores and store queue state
-  input dc_line_t                      fill_i,
-  input dc_line_t                      inval_i,
-  input dc_line_t                      write_line_i,
-  input thread_t                       write_thread_i,
-  input sq_vec_t      [NumThreads-1:0] performed_i,
-  input sq_point_t    [NumThreads-1:0] fence_i,
-  input sq_point_t    [NumThreads-1:0] addrless_i,
-  input thread_mask_t                  careful_i,
+    // Cache events, performed stores and store queue state
+    input dc_line_t                      fill_i,
+    input dc_line_t                      inval_i,
+    input dc_line_t                      write_line_i,
+    input thread_t                       write_thread_i,
+    input sq_vec_t      [NumThreads-1:0] performed_i,
+    input sq_point_t    [NumThreads-1:0] fence_i,
+    input sq_point_t    [NumThreads-1:0] addrless_i,
+    input thread_mask_t                  careful_i,
 
-  // Searches of the pipelines in M
-  input  load_search_t load_search_i,
-  output logic         load_search_hit_o,
-  input  line_search_t line_search_i,
-  output logic         line_search_hit_o,
+    // Searches of the pipelines in M
+    input  load_search_t load_search_i,
+    output logic         load_search_hit_o,
+    input  line_search_t line_search_i,
+    output logic         line_search_hit_o,
 
-  // Park conditions of every entry
-  output lq_vec_t [NumThreads-1:0] hold_fence_o,
-  output lq_vec_t [NumThreads-1:0] hold_careful_o,
+    // Park conditions of every entry
+    output lq_vec_t [NumThreads-1:0] hold_fence_o,
+    output lq_vec_t [NumThreads-1:0] hold_careful_o,
 
-  // Load to execute again and the slot request
-  input  logic         port_busy_i,
-  output load_replay_t replay_o,
-  output logic         slot_req_o,
+    // Load to execute again and the slot request
+    input  logic         port_busy_i,
+    output load_replay_t replay_o,
+    output logic         slot_req_o,
 
-  // State for allocation
-  output lq_vec_t [NumThreads-1:0]                valid_o,
-  output lq_vec_t [NumThreads-1:0]                done_o,
-  output seq_t    [NumThreads-1:0][LqEntries-1:0] seq_o
+    // State for allocation
+    output lq_vec_t [NumThreads-1:0]                valid_o,
+    output lq_vec_t [NumThreads-1:0]                done_o,
+    output seq_t    [NumThreads-1:0][LqEntries-1:0] seq_o
 );
 
   typedef logic [SlotWaitW-1:0] slot_wait_t;
@@ -97,8 +97,8 @@ module ysmt_lsu_load_queue
         hold_careful_o[thread][entry] = careful_i[thread] &&
             ((addrless_i[thread].valid &&
               sq_before(addrless_i[thread].idx, entries_q[thread][entry].sq_idx)) ||
-             (incomplete[thread].valid &&
-              incomplete[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
+            (incomplete[thread].valid &&
+             incomplete[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
       end
     end
   end
@@ -108,9 +108,9 @@ module ysmt_lsu_load_queue
     logic issued;
     logic marked;
     logic finished;
-    entries_d = entries_q;
+    entries_d   = entries_q;
     fill_line_d = fill_line_q | fill_match;
-    fill_any_d = fill_any_q | {NumThreads{{LqEntries{fill_i.valid}}}};
+    fill_any_d  = fill_any_q | {NumThreads{{LqEntries{fill_i.valid}}}};
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < LqEntries; entry++) begin
         issued = issue_i.valid && issue_i.thread == ThreadW'(thread) &&
@@ -203,19 +203,19 @@ module ysmt_lsu_load_queue
               entries_d[thread][entry].changed = 1'b0;
             end
             FinishBusy: begin
-              entries_d[thread][entry].state = LoadParked;
-              entries_d[thread][entry].reason = ParkBusy;
-              entries_d[thread][entry].woken = fill_any_q[thread][entry] || fill_i.valid;
+              entries_d[thread][entry].state   = LoadParked;
+              entries_d[thread][entry].reason  = ParkBusy;
+              entries_d[thread][entry].woken   = fill_any_q[thread][entry] || fill_i.valid;
               entries_d[thread][entry].changed = 1'b0;
             end
             FinishRequeue: begin
-              entries_d[thread][entry].state = LoadParked;
-              entries_d[thread][entry].reason = ParkBusy;
-              entries_d[thread][entry].woken = 1'b1;
+              entries_d[thread][entry].state   = LoadParked;
+              entries_d[thread][entry].reason  = ParkBusy;
+              entries_d[thread][entry].woken   = 1'b1;
               entries_d[thread][entry].changed = 1'b0;
             end
             default: begin
-              entries_d[thread][entry].state = LoadIdle;
+              entries_d[thread][entry].state   = LoadIdle;
               entries_d[thread][entry].changed = 1'b0;
             end
           endcase
@@ -259,8 +259,9 @@ module ysmt_lsu_load_queue
       own_bytes = candidate.forwarded && (candidate.source == load_search_i.sq_idx ||
                                           sq_before(load_search_i.sq_idx, candidate.source));
       if (load_search_i.valid && candidate.valid && (candidate.reading || candidate.performed) &&
-          younger && !own_bytes && addr_word(candidate.addr) == load_search_i.word &&
-          (candidate.mask & load_search_i.mask) != '0) begin
+          younger && !own_bytes && addr_word(
+              candidate.addr
+          ) == load_search_i.word && (candidate.mask & load_search_i.mask) != '0) begin
         load_search_hit_o = 1'b1;
       end
     end
@@ -274,8 +275,11 @@ module ysmt_lsu_load_queue
       candidate = entries_q[line_search_i.thread][entry];
       if (line_search_i.valid && candidate.valid &&
           (candidate.reading || candidate.performed) && candidate.changed &&
-          lq_before(line_search_i.lq_idx, {candidate.wrap, lq_entry_t'(entry)}) &&
-          addr_line(candidate.addr) == line_search_i.line) begin
+          lq_before(
+              line_search_i.lq_idx, {candidate.wrap, lq_entry_t'(entry)}
+          ) && addr_line(
+              candidate.addr
+          ) == line_search_i.line) begin
         line_search_hit_o = 1'b1;
       end
     end
@@ -285,7 +289,7 @@ module ysmt_lsu_load_queue
 
   // Find each thread's oldest load that has not completed
   always_comb begin
-    lq_vec_t open;
+    lq_vec_t  open;
     lq_pick_t oldest;
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < LqEntries; entry++) begin
@@ -322,11 +326,11 @@ module ysmt_lsu_load_queue
 
   // Pick the load that executes again: threads in round-robin order, oldest first in a thread
   lq_pick_t pick;
-  thread_t pick_thread;
+  thread_t  pick_thread;
 
   always_comb begin
     lq_pick_t oldest;
-    thread_t thread;
+    thread_t  thread;
     pick = '0;
     pick_thread = round_q;
     for (int step = NumThreads - 1; step >= 0; step--) begin
@@ -340,11 +344,11 @@ module ysmt_lsu_load_queue
   end
 
   assign replay_o = '{
-      valid: pick.valid,
-      thread: pick_thread,
-      entry: pick.entry,
-      fields: entries_q[pick_thread][pick.entry]
-  };
+          valid: pick.valid,
+          thread: pick_thread,
+          entry: pick.entry,
+          fields: entries_q[pick_thread][pick.entry]
+      };
 
   // Move the round past the thread whose load enters A, even when a flush drops it there
   logic replay_taken;
@@ -389,8 +393,8 @@ module ysmt_lsu_load_queue
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < LqEntries; entry++) begin
         valid_o[thread][entry] = entries_q[thread][entry].valid;
-        done_o[thread][entry] = entries_q[thread][entry].state == LoadDone;
-        seq_o[thread][entry] = entries_q[thread][entry].seq;
+        done_o[thread][entry]  = entries_q[thread][entry].state == LoadDone;
+        seq_o[thread][entry]   = entries_q[thread][entry].seq;
       end
     end
   end
@@ -404,17 +408,18 @@ module ysmt_lsu_load_queue
   load_entry_t finish_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign issue_entry = entries_q[issue_i.thread][issue_i.entry];
-  assign mark_entry = entries_q[mark_i.thread][mark_i.entry];
+  assign issue_entry  = entries_q[issue_i.thread][issue_i.entry];
+  assign mark_entry   = entries_q[mark_i.thread][mark_i.entry];
   assign finish_entry = entries_q[finish_i.thread][finish_i.entry];
 
-  `YSMT_ASSERT(IssueFromPortIdle, issue_i.valid && issue_i.port |->
-               issue_entry.valid && issue_entry.state == LoadIdle)
-  `YSMT_ASSERT(IssueFromEntryParked, issue_i.valid && !issue_i.port |->
-               issue_entry.valid && issue_entry.state == LoadParked)
+  `YSMT_ASSERT(IssueFromPortIdle,
+               issue_i.valid && issue_i.port |-> issue_entry.valid && issue_entry.state == LoadIdle)
+  `YSMT_ASSERT(
+      IssueFromEntryParked,
+      issue_i.valid && !issue_i.port |-> issue_entry.valid && issue_entry.state == LoadParked)
   `YSMT_ASSERT(MarkInFlight, mark_i.valid |-> mark_entry.valid && mark_entry.state == LoadFlight)
-  `YSMT_ASSERT(FinishInFlight, finish_i.valid |->
-               finish_entry.valid && finish_entry.state == LoadFlight)
+  `YSMT_ASSERT(FinishInFlight,
+               finish_i.valid |-> finish_entry.valid && finish_entry.state == LoadFlight)
   `YSMT_ASSERT(PickedAlive, replay_o.valid |-> replay_o.fields.valid)
   `YSMT_ASSERT(ReplayWhenPortFree, replay_taken && issue_i.valid |-> !issue_i.port)
 
@@ -434,10 +439,12 @@ module ysmt_lsu_load_queue
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_check
     for (genvar entry = 0; entry < LqEntries; entry++) begin : gen_entry
       `YSMT_ASSERT(AllocFreeEntry, alloc_i[thread][entry] |-> !entries_q[thread][entry].valid)
-      `YSMT_ASSERT(ParkedWithReason, entries_q[thread][entry].state == LoadParked |->
+      `YSMT_ASSERT(ParkedWithReason,
+                   entries_q[thread][entry].state == LoadParked |->
                    entries_q[thread][entry].reason != ParkNone)
-      `YSMT_ASSERT(ReadingInFlight, entries_q[thread][entry].reading |->
-                   entries_q[thread][entry].state == LoadFlight)
+      `YSMT_ASSERT(
+          ReadingInFlight,
+          entries_q[thread][entry].reading |-> entries_q[thread][entry].state == LoadFlight)
     end
   end
 `endif

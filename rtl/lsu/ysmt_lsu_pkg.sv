@@ -341,8 +341,8 @@ package ysmt_lsu_pkg;
   } lsu_disp_slot_t;
 
   typedef struct packed {
-    logic                                 valid;
-    thread_t                              thread;
+    logic                               valid;
+    thread_t                            thread;
     lsu_disp_slot_t [DispatchWidth-1:0] slot;
   } lsu_dispatch_t;
 
@@ -512,11 +512,11 @@ package ysmt_lsu_pkg;
 
   // Find the first set entry at or after start, in circular order
   function automatic lq_pick_t lq_first(lq_vec_t vec, lq_entry_t start);
-    lq_vec_t rotated;
-    lq_vec_t lowest;
+    lq_vec_t   rotated;
+    lq_vec_t   lowest;
     lq_entry_t position;
-    rotated = lq_rotate(vec, start);
-    lowest = rotated & (~rotated + lq_vec_t'(1));
+    rotated  = lq_rotate(vec, start);
+    lowest   = rotated & (~rotated + lq_vec_t'(1));
     position = '0;
     for (int unsigned index = 0; index < LqEntries; index++) begin
       if (lowest[index]) begin
@@ -527,11 +527,11 @@ package ysmt_lsu_pkg;
   endfunction
 
   function automatic sq_pick_t sq_first(sq_vec_t vec, sq_entry_t start);
-    sq_vec_t rotated;
-    sq_vec_t lowest;
+    sq_vec_t   rotated;
+    sq_vec_t   lowest;
     sq_entry_t position;
-    rotated = sq_rotate(vec, start);
-    lowest = rotated & (~rotated + sq_vec_t'(1));
+    rotated  = sq_rotate(vec, start);
+    lowest   = rotated & (~rotated + sq_vec_t'(1));
     position = '0;
     for (int unsigned index = 0; index < SqEntries; index++) begin
       if (lowest[index]) begin
@@ -543,13 +543,13 @@ package ysmt_lsu_pkg;
 
   // Find the last set entry before bound, in circular order
   function automatic sq_pick_t sq_last(sq_vec_t vec, sq_entry_t bound);
-    sq_vec_t rotated;
-    sq_vec_t reversed;
-    sq_vec_t lowest;
+    sq_vec_t   rotated;
+    sq_vec_t   reversed;
+    sq_vec_t   lowest;
     sq_entry_t position;
-    rotated = sq_rotate(vec, bound);
+    rotated  = sq_rotate(vec, bound);
     reversed = {<<{rotated}};
-    lowest = reversed & (~reversed + sq_vec_t'(1));
+    lowest   = reversed & (~reversed + sq_vec_t'(1));
     position = '0;
     for (int unsigned index = 0; index < SqEntries; index++) begin
       if (lowest[index]) begin
@@ -557,6 +557,15 @@ package ysmt_lsu_pkg;
       end
     end
     return '{valid: vec != '0, entry: position + bound};
+  endfunction
+
+  // Count the entries from start up to entry, in circular order
+  function automatic lq_entry_t lq_offset(lq_entry_t entry, lq_entry_t start);
+    return entry - start;
+  endfunction
+
+  function automatic sq_entry_t sq_offset(sq_entry_t entry, sq_entry_t start);
+    return entry - start;
   endfunction
 
   // Check whether entry a comes before entry b of a queue whose head is at head

@@ -5,30 +5,30 @@
 module ysmt_lsu_store_pipe
   import ysmt_lsu_pkg::*;
 #(
-  parameter paddr_t MemBase = DefaultMemBase,
-  parameter paddr_t MemLimit = DefaultMemLimit
+    parameter paddr_t MemBase  = DefaultMemBase,
+    parameter paddr_t MemLimit = DefaultMemLimit
 ) (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Core side
-  input  lsu_store_req_t                  store_i,
-  input  lsu_dispatch_t                   dispatch_i,
-  input  lsu_flush_t    [NumThreads-1:0] flush_i,
-  output lsu_cpl_t                        store_cpl_o,
+    // Core side
+    input  lsu_store_req_t                  store_i,
+    input  lsu_dispatch_t                   dispatch_i,
+    input  lsu_flush_t     [NumThreads-1:0] flush_i,
+    output lsu_cpl_t                        store_cpl_o,
 
-  // Load completions, for careful mode
-  input lsu_cpl_t load_cpl_i,
-  input lsu_cpl_t late_cpl_i,
+    // Load completions, for careful mode
+    input lsu_cpl_t load_cpl_i,
+    input lsu_cpl_t late_cpl_i,
 
-  // Queues
-  output store_write_t write_o,
-  output load_search_t load_search_o,
-  input  logic         load_search_hit_i,
-  output thread_mask_t careful_o
+    // Queues
+    output store_write_t write_o,
+    output load_search_t load_search_o,
+    input  logic         load_search_hit_i,
+    output thread_mask_t careful_o
 );
 
   // Memory range as 64-bit bounds
@@ -102,14 +102,14 @@ module ysmt_lsu_store_pipe
   end
 
   assign write_o = '{
-      valid: m_d.live,
-      thread: m_d.thread,
-      entry: m_d.sq_idx[SqEntryW-1:0],
-      faulted: m_d.exception,
-      word: m_d.word,
-      mask: m_d.mask,
-      data: (store_i.data << {offset, 3'b000}) & lanes
-  };
+          valid: m_d.live,
+          thread: m_d.thread,
+          entry: m_d.sq_idx[SqEntryW-1:0],
+          faulted: m_d.exception,
+          word: m_d.word,
+          mask: m_d.mask,
+          data: (store_i.data << {offset, 3'b000}) & lanes
+      };
 
   // M: search the younger loads that read or have read the bytes
   logic live_m;
@@ -117,13 +117,13 @@ module ysmt_lsu_store_pipe
   assign live_m = m_q.live && !flush_kills(flush_i[m_q.thread], m_q.seq);
 
   assign load_search_o = '{
-      valid: m_q.valid && !m_q.exception,
-      thread: m_q.thread,
-      bound: m_q.lq_idx,
-      sq_idx: m_q.sq_idx,
-      word: m_q.word,
-      mask: m_q.mask
-  };
+          valid: m_q.valid && !m_q.exception,
+          thread: m_q.thread,
+          bound: m_q.lq_idx,
+          sq_idx: m_q.sq_idx,
+          word: m_q.word,
+          mask: m_q.mask
+      };
 
   always_comb begin
     w_d = m_q;
@@ -137,17 +137,17 @@ module ysmt_lsu_store_pipe
   assign live_w = w_q.live && !flush_kills(flush_i[w_q.thread], w_q.seq);
 
   assign store_cpl_o = '{
-      valid: w_q.valid && live_w,
-      thread: w_q.thread,
-      seq: w_q.seq,
-      rob_idx: w_q.rob_idx,
-      exception: w_q.exception,
-      cause: w_q.exception ? w_q.cause : '0,
-      refetch: w_q.refetch,
-      dst_class: RegNone,
-      dst: '0,
-      data: '0
-  };
+          valid: w_q.valid && live_w,
+          thread: w_q.thread,
+          seq: w_q.seq,
+          rob_idx: w_q.rob_idx,
+          exception: w_q.exception,
+          cause: w_q.exception ? w_q.cause : '0,
+          refetch: w_q.refetch,
+          dst_class: RegNone,
+          dst: '0,
+          data: '0
+      };
 
   // Careful mode: record the oldest refetched micro-op of the thread and end the mode once a
   // flush has killed it and the first load or store dispatched after that flush has completed
@@ -181,9 +181,10 @@ module ysmt_lsu_store_pipe
       performed = 1'b0;
       for (int port = 0; port < 3; port++) begin
         if (reports[port].valid && reports[port].thread == ThreadW'(thread)) begin
-          if (reports[port].refetch &&
-              (!refetched || seq_older(reports[port].seq, refetch_seq))) begin
-            refetched = 1'b1;
+          if (reports[port].refetch && (!refetched || seq_older(
+                  reports[port].seq, refetch_seq
+              ))) begin
+            refetched   = 1'b1;
             refetch_seq = reports[port].seq;
           end
           if (!reports[port].refetch && reports[port].seq == recorded_q[thread]) begin
@@ -194,12 +195,12 @@ module ysmt_lsu_store_pipe
 
       // Find the first load or store of a dispatch of the thread
       dispatched = 1'b0;
-      first_seq = '0;
+      first_seq  = '0;
       for (int slot = DispatchWidth - 1; slot >= 0; slot--) begin
         if (dispatch_i.valid && dispatch_i.thread == ThreadW'(thread) &&
             dispatch_i.slot[slot].valid && dispatch_i.slot[slot].kind != MemFence) begin
           dispatched = 1'b1;
-          first_seq = dispatch_i.slot[slot].seq;
+          first_seq  = dispatch_i.slot[slot].seq;
         end
       end
 
@@ -211,7 +212,7 @@ module ysmt_lsu_store_pipe
         end
         CarefulFlushed: begin
           if (dispatched && !flush_i[thread].valid) begin
-            careful_d[thread] = CarefulTracking;
+            careful_d[thread]  = CarefulTracking;
             recorded_d[thread] = first_seq;
           end
         end
@@ -270,12 +271,11 @@ module ysmt_lsu_store_pipe
   end
 
   `YSMT_ASSERT(StoreCompletesOnce, store_cpl_o.valid |-> store_seen_q[1])
-  `YSMT_ASSERT(StoreCompletesUnlessKilled, store_seen_q[1] && w_q.live && live_w |->
-               store_cpl_o.valid)
-  `YSMT_ASSERT(RefetchWithoutException, store_cpl_o.valid && store_cpl_o.refetch |->
-               !store_cpl_o.exception)
-  `YSMT_ASSERT(StoreNotFp, store_i.valid |-> store_i.insn[6:0] inside {OpcodeStore,
-                                                                      OpcodeStoreFp})
+  `YSMT_ASSERT(StoreCompletesUnlessKilled,
+               store_seen_q[1] && w_q.live && live_w |-> store_cpl_o.valid)
+  `YSMT_ASSERT(RefetchWithoutException,
+               store_cpl_o.valid && store_cpl_o.refetch |-> !store_cpl_o.exception)
+  `YSMT_ASSERT(StoreNotFp, store_i.valid |-> store_i.insn[6:0] inside {OpcodeStore, OpcodeStoreFp})
 `endif
 
 endmodule

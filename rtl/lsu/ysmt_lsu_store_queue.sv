@@ -5,46 +5,46 @@
 module ysmt_lsu_store_queue
   import ysmt_lsu_pkg::*;
 (
-  input logic clk_i,
-  // Assertions sample rst_ni as well
-  /* verilator lint_off SYNCASYNCNET */
-  input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
+    input logic clk_i,
+    // Assertions sample rst_ni as well
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // Allocation, commit and free
-  input sq_vec_t      [NumThreads-1:0] alloc_i,
-  input store_alloc_t [ SqEntries-1:0] alloc_data_i,
-  input sq_vec_t      [NumThreads-1:0] commit_i,
-  input sq_vec_t      [NumThreads-1:0] free_i,
-  input sq_idx_t      [NumThreads-1:0] head_i,
+    // Allocation, commit and free
+    input sq_vec_t      [NumThreads-1:0] alloc_i,
+    input store_alloc_t [ SqEntries-1:0] alloc_data_i,
+    input sq_vec_t      [NumThreads-1:0] commit_i,
+    input sq_vec_t      [NumThreads-1:0] free_i,
+    input sq_idx_t      [NumThreads-1:0] head_i,
 
-  // Store pipeline write in A
-  input store_write_t write_i,
+    // Store pipeline write in A
+    input store_write_t write_i,
 
-  // Forwarding search in M and the forwarded data in W
-  input  store_search_t search_i,
-  output store_match_t  match_o,
-  input  thread_t       forward_thread_i,
-  input  sq_entry_t     forward_entry_i,
-  output xlen_t         forward_data_o,
-  output byte_mask_t    forward_mask_o,
+    // Forwarding search in M and the forwarded data in W
+    input  store_search_t search_i,
+    output store_match_t  match_o,
+    input  thread_t       forward_thread_i,
+    input  sq_entry_t     forward_entry_i,
+    output xlen_t         forward_data_o,
+    output byte_mask_t    forward_mask_o,
 
-  // Drain
-  input store_group_t                  send_i,
-  input store_group_t                  answer_i,
-  input cache_answer_e                 answer_kind_i,
-  input sq_vec_t      [NumThreads-1:0] pass_i,
-  input dc_line_t                      fill_i,
+    // Drain
+    input store_group_t                   send_i,
+    input store_group_t                   answer_i,
+    input cache_answer_e                  answer_kind_i,
+    input sq_vec_t       [NumThreads-1:0] pass_i,
+    input dc_line_t                       fill_i,
 
-  // Entries and per-thread summaries
-  output store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_o,
-  output sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_o,
-  output sq_point_t    [NumThreads-1:0]                fence_o,
-  output sq_point_t    [NumThreads-1:0]                addrless_o,
-  output sq_vec_t      [NumThreads-1:0]                valid_o,
-  output sq_vec_t      [NumThreads-1:0]                committed_o,
-  output sq_vec_t      [NumThreads-1:0]                performed_o,
-  output seq_t         [NumThreads-1:0][SqEntries-1:0] seq_o
+    // Entries and per-thread summaries
+    output store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_o,
+    output sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_o,
+    output sq_point_t    [NumThreads-1:0]                fence_o,
+    output sq_point_t    [NumThreads-1:0]                addrless_o,
+    output sq_vec_t      [NumThreads-1:0]                valid_o,
+    output sq_vec_t      [NumThreads-1:0]                committed_o,
+    output sq_vec_t      [NumThreads-1:0]                performed_o,
+    output seq_t         [NumThreads-1:0][SqEntries-1:0] seq_o
 );
 
   store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_q;
@@ -84,15 +84,14 @@ module ysmt_lsu_store_queue
   always_comb begin
     logic sent;
     logic answered;
-    entries_d = entries_q;
+    entries_d   = entries_q;
     same_word_d = same_word_q;
     fill_line_d = fill_line_q | fill_match;
-    fill_any_d = fill_any_q | {NumThreads{{SqEntries{fill_i.valid}}}};
+    fill_any_d  = fill_any_q | {NumThreads{{SqEntries{fill_i.valid}}}};
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < SqEntries; entry++) begin
         sent = send_i.valid && send_i.thread == ThreadW'(thread) && send_i.entries[entry];
-        answered = answer_i.valid && answer_i.thread == ThreadW'(thread) &&
-            answer_i.entries[entry];
+        answered = answer_i.valid && answer_i.thread == ThreadW'(thread) && answer_i.entries[entry];
 
         // Drain state
         if (commit_i[thread][entry]) begin
@@ -185,8 +184,7 @@ module ysmt_lsu_store_queue
           entries_q[search_i.thread][entry].addressed &&
           !entries_q[search_i.thread][entry].faulted &&
           entries_q[search_i.thread][entry].state != StorePerformed &&
-          sq_before({entries_q[search_i.thread][entry].wrap, sq_entry_t'(entry)},
-                    search_i.bound) &&
+          sq_before({entries_q[search_i.thread][entry].wrap, sq_entry_t'(entry)}, search_i.bound) &&
           entries_q[search_i.thread][entry].word == search_i.word &&
           (entries_q[search_i.thread][entry].mask & search_i.mask) != '0;
     end
@@ -206,8 +204,8 @@ module ysmt_lsu_store_queue
 
   // Find the oldest unpassed fence and the oldest store not presented yet
   always_comb begin
-    sq_vec_t fences;
-    sq_vec_t addrless;
+    sq_vec_t  fences;
+    sq_vec_t  addrless;
     sq_pick_t fence_pick;
     sq_pick_t addrless_pick;
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -238,12 +236,12 @@ module ysmt_lsu_store_queue
       end
       same_word_q <= '0;
       fill_line_q <= '0;
-      fill_any_q <= '0;
+      fill_any_q  <= '0;
     end else begin
-      entries_q <= entries_d;
+      entries_q   <= entries_d;
       same_word_q <= same_word_d;
       fill_line_q <= fill_line_d;
-      fill_any_q <= fill_any_d;
+      fill_any_q  <= fill_any_d;
     end
   end
 
@@ -259,31 +257,42 @@ module ysmt_lsu_store_queue
     end
   end
 
-  assign entries_o = entries_q;
+  assign entries_o   = entries_q;
   assign same_word_o = same_word_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  `YSMT_ASSERT(StoreWriteAllocated, write_i.valid |->
-               entries_q[write_i.thread][write_i.entry].valid &&
-               !entries_q[write_i.thread][write_i.entry].fence &&
-               !entries_q[write_i.thread][write_i.entry].addressed)
-  `YSMT_ASSERT(ForwardSameThread, search_i.valid && match_o.overlap |->
-               entries_q[search_i.thread][match_o.entry].valid)
+  // The check reads a few fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  store_entry_t write_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign write_entry = entries_q[write_i.thread][write_i.entry];
+
+  `YSMT_ASSERT(StoreWriteAllocated,
+               write_i.valid |-> write_entry.valid && !write_entry.fence && !write_entry.addressed)
+  `YSMT_ASSERT(
+      ForwardSameThread,
+      search_i.valid && match_o.overlap |-> entries_q[search_i.thread][match_o.entry].valid)
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_check
     for (genvar entry = 0; entry < SqEntries; entry++) begin : gen_entry
       `YSMT_ASSERT(AllocFreeEntry, alloc_i[thread][entry] |-> !entries_q[thread][entry].valid)
-      `YSMT_ASSERT(CommitAllocated, commit_i[thread][entry] |->
+      `YSMT_ASSERT(CommitAllocated,
+                   commit_i[thread][entry] |->
                    entries_q[thread][entry].valid && !entries_q[thread][entry].committed)
-      `YSMT_ASSERT(CommitCompleted, commit_i[thread][entry] && !entries_q[thread][entry].fence |->
+      `YSMT_ASSERT(CommitCompleted,
+                   commit_i[thread][entry] && !entries_q[thread][entry].fence |->
                    entries_q[thread][entry].addressed && !entries_q[thread][entry].faulted)
-      `YSMT_ASSERT(SendWaiting, send_i.valid && send_i.thread == thread && send_i.entries[entry]
+      `YSMT_ASSERT(SendWaiting,
+                   send_i.valid && send_i.thread == thread && send_i.entries[entry]
                    |-> entries_q[thread][entry].state == StoreWait &&
                    entries_q[thread][entry].committed && !entries_q[thread][entry].fence)
-      `YSMT_ASSERT(AnswerSent, answer_i.valid && answer_i.thread == thread &&
+      `YSMT_ASSERT(AnswerSent,
+                   answer_i.valid && answer_i.thread == thread &&
                    answer_i.entries[entry] |-> entries_q[thread][entry].state == StoreSent)
-      `YSMT_ASSERT(CommittedNeverFreedUnperformed, free_i[thread][entry] &&
+      `YSMT_ASSERT(CommittedNeverFreedUnperformed,
+                   free_i[thread][entry] &&
                    entries_q[thread][entry].committed |->
                    entries_q[thread][entry].state == StorePerformed || pass_i[thread][entry] ||
                    (answer_i.valid && answer_i.thread == thread && answer_i.entries[entry] &&
