@@ -501,62 +501,67 @@ package ysmt_lsu_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Rotate an entry vector so that entry start lands in position 0
-  function automatic lq_vec_t lq_rotate(lq_vec_t vec, lq_entry_t start);
-    return lq_vec_t'({vec, vec} >> start);
-  endfunction
-
-  function automatic sq_vec_t sq_rotate(sq_vec_t vec, sq_entry_t start);
-    return sq_vec_t'({vec, vec} >> start);
-  endfunction
-
   // Find the first set entry at or after start, in circular order
+  // The picks split the vector at start with a compare instead of rotating it, so that
+  // synthesis sees no variable shifts.
   function automatic lq_pick_t lq_first(lq_vec_t vec, lq_entry_t start);
-    lq_vec_t   rotated;
+    lq_vec_t   upper;
+    lq_vec_t   chosen;
     lq_vec_t   lowest;
-    lq_entry_t position;
-    rotated  = lq_rotate(vec, start);
-    lowest   = rotated & (~rotated + lq_vec_t'(1));
-    position = '0;
+    lq_entry_t entry;
+    for (int unsigned index = 0; index < LqEntries; index++) begin
+      upper[index] = lq_entry_t'(index) >= start;
+    end
+    chosen = (vec & upper) != '0 ? vec & upper : vec;
+    lowest = chosen & (~chosen + lq_vec_t'(1));
+    entry  = '0;
     for (int unsigned index = 0; index < LqEntries; index++) begin
       if (lowest[index]) begin
-        position = position | lq_entry_t'(index);
+        entry = entry | lq_entry_t'(index);
       end
     end
-    return '{valid: vec != '0, entry: position + start};
+    return '{valid: vec != '0, entry: entry};
   endfunction
 
   function automatic sq_pick_t sq_first(sq_vec_t vec, sq_entry_t start);
-    sq_vec_t   rotated;
+    sq_vec_t   upper;
+    sq_vec_t   chosen;
     sq_vec_t   lowest;
-    sq_entry_t position;
-    rotated  = sq_rotate(vec, start);
-    lowest   = rotated & (~rotated + sq_vec_t'(1));
-    position = '0;
+    sq_entry_t entry;
+    for (int unsigned index = 0; index < SqEntries; index++) begin
+      upper[index] = sq_entry_t'(index) >= start;
+    end
+    chosen = (vec & upper) != '0 ? vec & upper : vec;
+    lowest = chosen & (~chosen + sq_vec_t'(1));
+    entry  = '0;
     for (int unsigned index = 0; index < SqEntries; index++) begin
       if (lowest[index]) begin
-        position = position | sq_entry_t'(index);
+        entry = entry | sq_entry_t'(index);
       end
     end
-    return '{valid: vec != '0, entry: position + start};
+    return '{valid: vec != '0, entry: entry};
   endfunction
 
   // Find the last set entry before bound, in circular order
   function automatic sq_pick_t sq_last(sq_vec_t vec, sq_entry_t bound);
-    sq_vec_t   rotated;
+    sq_vec_t   lower;
+    sq_vec_t   chosen;
     sq_vec_t   reversed;
-    sq_vec_t   lowest;
-    sq_entry_t position;
-    rotated  = sq_rotate(vec, bound);
-    reversed = {<<{rotated}};
-    lowest   = reversed & (~reversed + sq_vec_t'(1));
-    position = '0;
+    sq_vec_t   highest;
+    sq_entry_t entry;
     for (int unsigned index = 0; index < SqEntries; index++) begin
-      if (lowest[index]) begin
-        position = position | sq_entry_t'(SqEntries - 1 - index);
+      lower[index] = sq_entry_t'(index) < bound;
+    end
+    chosen = (vec & lower) != '0 ? vec & lower : vec;
+    reversed = {<<{chosen}};
+    highest = reversed & (~reversed + sq_vec_t'(1));
+    entry = '0;
+    for (int unsigned index = 0; index < SqEntries; index++) begin
+      if (highest[index]) begin
+        entry = entry | sq_entry_t'(SqEntries - 1 - index);
       end
     end
-    return '{valid: vec != '0, entry: position + bound};
+    return '{valid: vec != '0, entry: entry};
   endfunction
 
   // Count the entries from start up to entry, in circular order
