@@ -195,6 +195,7 @@ module ysmt_lsu_alloc
   logic dispatch_order_ok;
   logic dispatch_free_ok;
   logic dispatch_prefix_ok;
+  logic dispatch_rising_ok;
 
   // Check each slot against the tails and the entries it takes
   always_comb begin
@@ -203,6 +204,7 @@ module ysmt_lsu_alloc
     dispatch_order_ok = 1'b1;
     dispatch_free_ok = 1'b1;
     dispatch_prefix_ok = 1'b1;
+    dispatch_rising_ok = 1'b1;
     for (int slot = 0; slot < DispatchWidth; slot++) begin
       if (dispatch_i.slot[slot].valid) begin
         if (dispatch_i.slot[slot].lq_idx != expected_lq ||
@@ -224,6 +226,11 @@ module ysmt_lsu_alloc
       if (slot > 0 && dispatch_i.slot[slot].valid && !dispatch_i.slot[slot-1].valid) begin
         dispatch_prefix_ok = 1'b0;
       end
+      if (slot > 0 && dispatch_i.slot[slot].valid &&
+          32'(seq_t'(dispatch_i.slot[slot].seq - dispatch_i.slot[slot-1].seq)) - 1 >=
+          SeqHalf - 1) begin
+        dispatch_rising_ok = 1'b0;
+      end
     end
   end
 
@@ -231,6 +238,7 @@ module ysmt_lsu_alloc
   `YSMT_ASSERT(DispatchAtTail,
                dispatch_i.valid && !flush_i[dispatch_i.thread].valid |-> dispatch_order_ok)
   `YSMT_ASSERT(DispatchSlotsPrefix, dispatch_i.valid |-> dispatch_prefix_ok)
+  `YSMT_ASSERT(DispatchSeqRising, dispatch_i.valid |-> dispatch_rising_ok)
   `YSMT_ASSERT(DispatchNotEmpty, dispatch_i.valid |-> dispatch_i.slot[0].valid)
   for (genvar slot = 0; slot < DispatchWidth; slot++) begin : gen_slot
     `YSMT_ASSERT(DispatchKnownKind,
