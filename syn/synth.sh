@@ -137,22 +137,43 @@ report_checks -path_delay max -digits 1 -fields {fanout} > $out/worst_path.txt
 report_checks -path_delay max -digits 1 -fields {fanout} -from \$clocks -to \$data > $out/reg2reg_path.txt
 if {[llength \$ready] > 0} { report_checks -path_delay max -digits 1 -from \$ready -to \$ready > $out/loop_path.txt }
 
-# List the worst endpoints with the unit instances that their paths pass
-set listing [open $out/worst_paths.txt w]
-foreach path [find_timing_paths -path_delay max -group_path_count 50 -endpoint_path_count 1 -sort_by_slack] {
-  set units {}
-  foreach point [get_property \$path points] {
-    set pin [get_property \$point pin]
-    set names [list [get_full_name \$pin]]
-    # A port of the top has no net object
-    foreach net [get_nets -quiet -of_objects \$pin] { if {\$net ne "NULL"} { lappend names [get_full_name \$net] } }
-    foreach name \$names {
-      if {[regexp {^\\\\?(u_[A-Za-z0-9_]+)[.]} \$name -> unit] && \$unit ne [lindex \$units end]} { lappend units \$unit }
-    }
+# List the 20 worst endpoints of each kind with the unit instances that their
+# paths pass, and name the unit that drives an output port from the assign of
+# its kept output
+set driver [dict create]
+set netlist [open $out/netlist.v]
+while {[gets \$netlist line] >= 0} {
+  if {[regexp {^ *assign \\\\(u_[A-Za-z0-9_]+)[.][^ ]+ += ([A-Za-z0-9_]+(\\[[0-9]+\\])?);} \$line -> unit port]} {
+    dict set driver \$port \$unit
   }
-  puts \$listing [format "%.0f ps  %s  %s  %s" [get_property \$path slack] [get_full_name [get_property \$path startpoint]] \\
-    [get_full_name [get_property \$path endpoint]] [join \$units ", "]]
 }
+close \$netlist
+set listing [open $out/worst_paths.txt w]
+proc list_paths {label args} {
+  puts \$::listing "\$label"
+  foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack {*}\$args] {
+    set units {}
+    foreach point [get_property \$path points] {
+      set pin [get_property \$point pin]
+      set names [list [get_full_name \$pin]]
+      # A port of the top has no net object
+      foreach net [get_nets -quiet -of_objects \$pin] { if {\$net ne "NULL"} { lappend names [get_full_name \$net] } }
+      foreach name \$names {
+        if {[regexp {^\\\\?(u_[A-Za-z0-9_]+)[.]} \$name -> unit] && \$unit ne [lindex \$units end]} { lappend units \$unit }
+      }
+    }
+    set end [get_full_name [get_property \$path endpoint]]
+    if {[dict exists \$::driver \$end] && [dict get \$::driver \$end] ne [lindex \$units end]} {
+      lappend units [dict get \$::driver \$end]
+    }
+    puts \$::listing [format "  %.0f ps  %s  %s  %s" [get_property \$path slack] \\
+      [get_full_name [get_property \$path startpoint]] \$end [join \$units ", "]]
+  }
+}
+list_paths reg2reg -from \$clocks -to \$data
+list_paths in2reg -from [all_inputs] -to \$data
+list_paths reg2out -from \$clocks -to [all_outputs]
+list_paths in2out -from [all_inputs] -to [all_outputs]
 close \$listing
 EOF
 echo "synth: $name: timing with OpenSTA at $period ps"
