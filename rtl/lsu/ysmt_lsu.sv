@@ -75,6 +75,7 @@ module ysmt_lsu
   byte_mask_t                                    forward_mask;
   store_entry_t  [NumThreads-1:0][SqEntries-1:0] sq_entries;
   sq_vec_t       [NumThreads-1:0][SqEntries-1:0] same_word;
+  sq_vec_t       [NumThreads-1:0][SqEntries-1:0] older;
   sq_point_t     [NumThreads-1:0]                fence;
   sq_point_t     [NumThreads-1:0]                addrless;
   store_group_t                                  drain_send;
@@ -172,6 +173,7 @@ module ysmt_lsu
       .fill_i(dc_fill_i),
       .entries_o(sq_entries),
       .same_word_o(same_word),
+      .older_o(older),
       .fence_o(fence),
       .addrless_o(addrless),
       .valid_o(sq_valid),
@@ -232,8 +234,7 @@ module ysmt_lsu
       .rst_ni,
       .entries_i(sq_entries),
       .same_word_i(same_word),
-      .fence_i(fence),
-      .head_i(sq_head),
+      .older_i(older),
       .send_o(drain_send),
       .answer_o(drain_answer),
       .answer_kind_o(drain_answer_kind),

@@ -14,8 +14,7 @@ module ysmt_lsu_drain
     // Store queue state
     input store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_i,
     input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_i,
-    input sq_point_t    [NumThreads-1:0]                fence_i,
-    input sq_idx_t      [NumThreads-1:0]                head_i,
+    input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] older_i,
 
     // Store queue updates
     output store_group_t                   send_o,
@@ -37,87 +36,115 @@ module ysmt_lsu_drain
   thread_t round_d;
 
   // Choose each thread's oldest ready store and the stores merged into its write
-  sq_pick_t [NumThreads-1:0] oldest;
+  // Age comes from the store queue's age matrix (older_i[t][e][j]: entry j is older than entry
+  // e), so every pick below is an AND-OR of flops and no pointer arithmetic lies on the path to
+  // the cache write.
   sq_vec_t [NumThreads-1:0] group;
   byte_mask_t [NumThreads-1:0] group_mask;
   xlen_t [NumThreads-1:0] group_data;
+  word_addr_t [NumThreads-1:0] group_word;
   thread_mask_t ready;
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
-    sq_entry_t head;
-    sq_entry_t [SqEntries-1:0] position;
     sq_vec_t unperformed;
     sq_vec_t waiting;
+    sq_vec_t unpassed;
+    sq_vec_t pending;
     sq_vec_t blocked;
     sq_vec_t behind_fence;
     sq_vec_t candidate;
+    sq_vec_t oldest;
+    sq_vec_t same_word;
+    sq_vec_t younger;
     sq_vec_t merge;
-
-    assign head = head_i[thread][SqEntryW-1:0];
+    sq_vec_t first_pending;
 
     // Classify the entries
     always_comb begin
       for (int entry = 0; entry < SqEntries; entry++) begin
-        position[entry] = sq_entry_t'(entry) - head;
-        unperformed[entry] = entries_i[thread][entry].valid && !entries_i[thread][entry].fence &&
-            entries_i[thread][entry].addressed && entries_i[thread][entry].state != StorePerformed;
+        pending[entry] = entries_i[thread][entry].valid &&
+            entries_i[thread][entry].state != StorePerformed;
+        unperformed[entry] = pending[entry] && !entries_i[thread][entry].fence &&
+            entries_i[thread][entry].addressed;
+        unpassed[entry] = pending[entry] && entries_i[thread][entry].fence;
         waiting[entry] = entries_i[thread][entry].valid && entries_i[thread][entry].committed &&
             !entries_i[thread][entry].fence && !entries_i[thread][entry].faulted &&
             entries_i[thread][entry].state == StoreWait;
-        behind_fence[entry] = fence_i[thread].valid &&
-            sq_before(fence_i[thread].idx, {entries_i[thread][entry].wrap, sq_entry_t'(entry)});
       end
     end
 
-    // Hold a store behind an older unperformed store to the same word
+    // Hold a store behind an older unpassed fence or an older unperformed store to its word
     always_comb begin
       for (int entry = 0; entry < SqEntries; entry++) begin
-        blocked[entry] = 1'b0;
-        for (int other = 0; other < SqEntries; other++) begin
-          if (same_word_i[thread][entry][other] && unperformed[other] &&
-              position[other] < position[entry]) begin
-            blocked[entry] = 1'b1;
-          end
-        end
+        behind_fence[entry] = (unpassed & older_i[thread][entry]) != '0;
+        blocked[entry] = (same_word_i[thread][entry] & unperformed & older_i[thread][entry]) != '0;
       end
       candidate = waiting & ~blocked & ~behind_fence;
     end
 
-    assign oldest[thread] = sq_first(candidate, head);
-
-    // Merge the following waiting stores to the same word up to the next fence
+    // Pick the oldest candidate, one-hot
     always_comb begin
       for (int entry = 0; entry < SqEntries; entry++) begin
-        merge[entry] = waiting[entry] && !behind_fence[entry] &&
-            same_word_i[thread][oldest[thread].entry][entry] &&
-            position[entry] > position[oldest[thread].entry];
+        oldest[entry] = candidate[entry] && (candidate & older_i[thread][entry]) == '0;
       end
-      group[thread] = '0;
-      if (oldest[thread].valid) begin
-        group[thread] = merge;
-        group[thread][oldest[thread].entry] = 1'b1;
+    end
+
+    // Merge the later waiting stores to the same word before the next fence
+    always_comb begin
+      same_word = '0;
+      younger = '0;
+      group_word[thread] = '0;
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        if (oldest[entry]) begin
+          same_word = same_word | same_word_i[thread][entry];
+          group_word[thread] = group_word[thread] | entries_i[thread][entry].word;
+        end
+        for (int other = 0; other < SqEntries; other++) begin
+          if (oldest[other] && older_i[thread][entry][other]) begin
+            younger[entry] = 1'b1;
+          end
+        end
       end
+      merge = waiting & ~behind_fence & same_word & younger;
+      group[thread] = merge | oldest;
     end
 
     // Take each byte from the youngest store of the group that writes it
     always_comb begin
-      sq_vec_t  writes;
-      sq_pick_t youngest;
+      sq_vec_t writes;
+      logic youngest;
       group_mask[thread] = '0;
       group_data[thread] = '0;
       for (int lane = 0; lane < WordBytes; lane++) begin
         for (int entry = 0; entry < SqEntries; entry++) begin
           writes[entry] = group[thread][entry] && entries_i[thread][entry].mask[lane];
         end
-        youngest = sq_last(writes, head);
-        group_mask[thread][lane] = youngest.valid;
-        if (youngest.valid) begin
-          group_data[thread][8*lane+:8] = entries_i[thread][youngest.entry].data[8*lane+:8];
+        for (int entry = 0; entry < SqEntries; entry++) begin
+          youngest = writes[entry];
+          for (int other = 0; other < SqEntries; other++) begin
+            if (writes[other] && older_i[thread][other][entry]) begin
+              youngest = 1'b0;
+            end
+          end
+          if (youngest) begin
+            group_mask[thread][lane] = 1'b1;
+            group_data[thread][8*lane+:8] = group_data[thread][8*lane+:8] |
+                entries_i[thread][entry].data[8*lane+:8];
+          end
         end
       end
     end
 
-    assign ready[thread] = oldest[thread].valid;
+    assign ready[thread] = candidate != '0;
+
+    // Pass a committed fence once every older store is performed
+    always_comb begin
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        first_pending[entry] = pending[entry] && (pending & older_i[thread][entry]) == '0;
+        pass_o[thread][entry] = first_pending[entry] && entries_i[thread][entry].fence &&
+            entries_i[thread][entry].committed;
+      end
+    end
 
 `ifndef SYNTHESIS
     // Check that no older unperformed store to the word stays behind the write
@@ -128,7 +155,7 @@ module ysmt_lsu_drain
       for (int entry = 0; entry < SqEntries; entry++) begin
         for (int other = 0; other < SqEntries; other++) begin
           if (group[thread][entry] && !group[thread][other] && unperformed[other] &&
-              same_word_i[thread][entry][other] && position[other] < position[entry]) begin
+              same_word_i[thread][entry][other] && older_i[thread][entry][other]) begin
             order_ok = 1'b0;
           end
         end
@@ -138,23 +165,8 @@ module ysmt_lsu_drain
     `YSMT_ASSERT(StoreWordOrder, send_o.valid && send_o.thread == thread |-> order_ok)
     `YSMT_ASSERT(StorePastFence,
                  send_o.valid && send_o.thread == thread |-> (behind_fence & send_o.entries) == '0)
+    `YSMT_ASSERT(OneOldest, $onehot0(oldest))
 `endif
-
-    // Pass a committed fence once every older store is performed
-    always_comb begin
-      sq_vec_t  pending;
-      sq_pick_t first;
-      for (int entry = 0; entry < SqEntries; entry++) begin
-        pending[entry] = entries_i[thread][entry].valid &&
-            entries_i[thread][entry].state != StorePerformed;
-      end
-      first = sq_first(pending, head);
-      pass_o[thread] = '0;
-      if (first.valid && entries_i[thread][first.entry].fence &&
-          entries_i[thread][first.entry].committed) begin
-        pass_o[thread][first.entry] = 1'b1;
-      end
-    end
   end
 
   // Serve the threads in round-robin order
@@ -180,7 +192,7 @@ module ysmt_lsu_drain
     dc_write_o = '{
         valid: chosen_valid,
         thread: chosen,
-        word: entries_i[chosen][oldest[chosen].entry].word,
+        word: group_word[chosen],
         mask: group_mask[chosen],
         data: group_data[chosen]
     };

@@ -39,6 +39,7 @@ module ysmt_lsu_store_queue
     // Entries and per-thread summaries
     output store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_o,
     output sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_o,
+    output sq_vec_t      [NumThreads-1:0][SqEntries-1:0] older_o,
     output sq_point_t    [NumThreads-1:0]                fence_o,
     output sq_point_t    [NumThreads-1:0]                addrless_o,
     output sq_vec_t      [NumThreads-1:0]                valid_o,
@@ -51,6 +52,8 @@ module ysmt_lsu_store_queue
   store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_d;
   sq_vec_t [NumThreads-1:0][SqEntries-1:0] same_word_q;
   sq_vec_t [NumThreads-1:0][SqEntries-1:0] same_word_d;
+  sq_vec_t [NumThreads-1:0][SqEntries-1:0] older_q;
+  sq_vec_t [NumThreads-1:0][SqEntries-1:0] older_d;
   sq_vec_t [NumThreads-1:0] fill_line_q;
   sq_vec_t [NumThreads-1:0] fill_line_d;
   sq_vec_t [NumThreads-1:0] fill_any_q;
@@ -171,6 +174,33 @@ module ysmt_lsu_store_queue
     end
   end
 
+  // Keep the age matrix: a dispatched entry is younger than every allocated entry and than the
+  // entries dispatched before it in the same cycle
+  always_comb begin
+    older_d = older_q;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        if (alloc_i[thread][entry]) begin
+          for (int other = 0; other < SqEntries; other++) begin
+            older_d[thread][entry][other] = entries_q[thread][other].valid ||
+                (alloc_i[thread][other] &&
+                 sq_before(
+              {alloc_data_i[other].wrap, sq_entry_t'(other)},
+              {alloc_data_i[entry].wrap, sq_entry_t'(entry)}
+            ));
+          end
+        end
+      end
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        for (int other = 0; other < SqEntries; other++) begin
+          if (alloc_i[thread][other] && !alloc_i[thread][entry]) begin
+            older_d[thread][entry][other] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Forwarding search: the youngest older unperformed store that overlaps the load
   sq_vec_t search_hit;
   sq_pick_t search_pick;
@@ -235,13 +265,15 @@ module ysmt_lsu_store_queue
         entries_q[thread] <= '0;
       end
       same_word_q <= '0;
+      older_q <= '0;
       fill_line_q <= '0;
-      fill_any_q  <= '0;
+      fill_any_q <= '0;
     end else begin
-      entries_q   <= entries_d;
+      entries_q <= entries_d;
       same_word_q <= same_word_d;
+      older_q <= older_d;
       fill_line_q <= fill_line_d;
-      fill_any_q  <= fill_any_d;
+      fill_any_q <= fill_any_d;
     end
   end
 
@@ -257,8 +289,9 @@ module ysmt_lsu_store_queue
     end
   end
 
-  assign entries_o   = entries_q;
+  assign entries_o = entries_q;
   assign same_word_o = same_word_q;
+  assign older_o = older_q;
 
   // Assertions
 `ifndef SYNTHESIS
