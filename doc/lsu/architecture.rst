@@ -35,7 +35,7 @@ Units
    ``ysmt_lsu_load_queue``     Load entries, snoop marks, park reasons and wakeups, the
                                store's search of younger loads, the load's search of younger
                                changed loads, pick of a parked load, slot request
-   ``ysmt_lsu_store_queue``    Store entries, same-word matrix, forwarding search and
+   ``ysmt_lsu_store_queue``    Store entries, same-word and age matrices, forwarding search and
                                forwarded data, oldest unpassed fence and oldest store not yet
                                presented
    ``ysmt_lsu_load_pipe``      Address, checks, cache read, park decision, forward merge,
@@ -93,6 +93,8 @@ All internal types are packed structs of ``ysmt_lsu_pkg``.
    ``hold_careful``                                                      entry
    ``fence``,            ``sq_point_t`` per thread   store queue         Oldest unpassed fence and oldest store
    ``addrless``                                                          not presented, from the current state
+   ``same_word``,        ``sq_vec_t`` per entry      store queue, drain  Pairs of stores in one word, and pairs
+   ``older``                                                             in age order
    ``drain_send``        ``store_group_t``           drain, store queue  Entries of the write presented this
                                                                          cycle
    ``drain_answer``      ``store_group_t``           drain, store queue  Entries of the write answered this cycle
@@ -237,15 +239,21 @@ Drain
 ~~~~~
 
 Each cycle the drain classifies the entries of every thread from the current
-state: a store waits when it is committed, in ``StoreWait`` and not faulted; it
+state. A store waits when it is committed, in ``StoreWait`` and not faulted. It
 is blocked by an older unperformed store in the same word (same-word matrix) or
 by an older unpassed fence. The oldest waiting, unblocked store of a thread is
-chosen by circular priority from the head, and the later waiting stores of its
-word before the next fence join it. For every byte lane the youngest store of
-the group that writes the lane gives the byte. Threads with a store are served
-from a rotating pointer. The write is presented in the same cycle, and the
-group is registered for the answer in the next cycle. The first unperformed
-entry of a thread that is a committed fence passes at the end of the cycle.
+chosen, and the later waiting stores of its word before the next fence join it.
+For every byte lane the youngest store of the group that writes the lane gives
+the byte. Threads with a store are served from a rotating pointer. The write is
+presented in the same cycle, and the group is registered for the answer in the
+next cycle. The oldest unperformed entry of a thread passes at the end of the
+cycle when it is a committed fence.
+
+Every "older" and "oldest" of the drain is read from a 16 by 16 age matrix per
+thread in the store queue, written at dispatch: an entry is younger than every
+allocated entry and than the entries dispatched before it in the same cycle.
+The picks are then AND-OR terms of flops, and no pointer arithmetic lies on the
+path to ``dc_write_o``.
 
 Timing at 3.125 ns
 ------------------
