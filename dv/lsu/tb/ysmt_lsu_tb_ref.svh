@@ -119,7 +119,7 @@ class tb_ref;
       return;
     end
 
-    // Take each byte from the youngest older own store not yet performed at the read, else memory
+    // Take each byte from the youngest older own store not performed at the start of the read, else memory
     foreach (found[i]) found[i] = 1'b0;
     foreach (op.source_store[i]) op.source_store[i] = null;
     forwarded = 0;
@@ -130,7 +130,9 @@ class tb_ref;
       for (lane = 0; lane < WordBytes; lane++) begin
         if (!op.mask[lane] || found[lane] || !store.mask[lane]) continue;
         found[lane] = 1'b1;
-        if (!(store.performed && store.perform_cycle < read_cycle)) begin
+        // A store is performed at the end of the cycle of its answer, so a load read in that
+        // cycle still forwards it, which matters when the answer is an error
+        if (!(store.performed && store.perform_cycle + 1 < read_cycle)) begin
           op.source_store[lane] = store;
           word[8*lane+:8] = store.lane_byte(lane);
           forwarded++;
