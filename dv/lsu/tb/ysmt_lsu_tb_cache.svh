@@ -90,14 +90,14 @@ class tb_cache;
     return 0;
   endfunction
 
-  // Memory as it was before the writes of the last cycle
+  // Memory as it was before the writes of the last cycle; the first write of a byte holds its old value
   function byte unsigned byte_before(paddr_t addr);
-    for (int i = undo_addr.size() - 1; i >= 0; i--) if (undo_addr[i] == addr) return undo_value[i];
+    foreach (undo_addr[i]) if (undo_addr[i] == addr) return undo_value[i];
     return read_byte(addr);
   endfunction
 
   function longint writer_before(paddr_t addr);
-    for (int i = undo_addr.size() - 1; i >= 0; i--) if (undo_addr[i] == addr) return undo_writer[i];
+    foreach (undo_addr[i]) if (undo_addr[i] == addr) return undo_writer[i];
     return byte_writer(addr);
   endfunction
 

@@ -51,7 +51,7 @@ class tb_core;
   // Settings
   int unsigned load_pct, fence_pct, hot_pct, delay_max, long_pct, long_min, long_max;
   int unsigned mispredict_permille, flush_all_pct, dispatch_pct, load_port_pct, store_port_pct;
-  int unsigned dispatch_min, commit_cut_pct, commit_pct, misalign_pct, range_pct, young_flush_pct, oldest_first_pct, seq_gap;
+  int unsigned dispatch_flush_pct, dispatch_min, commit_cut_pct, commit_pct, misalign_pct, range_pct, young_flush_pct, oldest_first_pct, seq_gap;
   string       only;
 
   // Loads and stores presented in each cycle, and the cache reads of the last cycles
@@ -86,6 +86,7 @@ class tb_core;
   bit ev_misaligned_load, ev_misaligned_store, ev_range_load, ev_range_store, ev_killed_presented;
   bit ev_flush_commit, ev_two_flushes, ev_fence_pass_in_m, ev_careful_store_in_m, ev_careful_load_in_m;
   bit ev_write_before_read, ev_write_with_read, ev_write_after_read, ev_inval_in_m, ev_fill_in_w;
+  bit ev_flush_dispatch;
   bit ev_seq_wrap, ev_lq_full, ev_sq_full, ev_late, ev_conflict, ev_flush_all, ev_partial_forward;
 
   // Reads of loads that completed in this cycle, for the write-after-read event
@@ -112,6 +113,7 @@ class tb_core;
     commit_pct = arg("commit_pct", 90);
     commit_cut_pct = arg("commit_cut_pct", 10);
     dispatch_min = arg("dispatch_min", 1);
+    dispatch_flush_pct = arg("dispatch_flush_pct", 1);
     misalign_pct = arg("misalign_pct", 0);
     range_pct = arg("range_pct", 0);
     young_flush_pct = arg("young_flush_pct", 0);
@@ -823,8 +825,20 @@ class tb_core;
     {ev_flush_commit, ev_two_flushes, ev_fence_pass_in_m, ev_careful_store_in_m, ev_careful_load_in_m} = '0;
     {ev_write_before_read, ev_write_with_read, ev_write_after_read, ev_inval_in_m, ev_fill_in_w} = '0;
     {ev_seq_wrap, ev_lq_full, ev_sq_full, ev_late, ev_conflict, ev_flush_all, ev_partial_forward} = '0;
+    ev_flush_dispatch = 1'b0;
     read_lines_now.delete();
     read_threads_now.delete();
+  endfunction
+
+  // Flush the dispatching thread in the cycle of its dispatch, killing some of the new slots
+  function void decide_dispatch_flush(int unsigned now);
+    tb_thread thread;
+    if (!dispatch_next.valid || !chance(dispatch_flush_pct)) return;
+    thread = threads[dispatch_next.thread];
+    if (thread.flushed_now || thread.pattern == "litmus") return;
+    flush(thread, rand_range(thread.head, thread.next - 1), 1'b0, 1'b1, now);
+    thread.mispredicts++;
+    ev_flush_dispatch = 1'b1;
   endfunction
 
   // Decide every core input of the next cycle
@@ -833,6 +847,7 @@ class tb_core;
     decide_flushes(now);
     decide_commit(now);
     decide_dispatch(now);
+    decide_dispatch_flush(now);
     eager_load = eager;
     eager = 1'b0;
   endfunction

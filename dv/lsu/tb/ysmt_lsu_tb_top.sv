@@ -90,6 +90,7 @@ module ysmt_lsu_tb_top;
   logic ev_flush_commit, ev_two_flushes, ev_fence_pass_in_m, ev_careful_store_in_m, ev_careful_load_in_m;
   logic ev_write_before_read, ev_write_with_read, ev_write_after_read, ev_inval_in_m, ev_fill_in_w;
   logic ev_seq_wrap, ev_lq_full, ev_sq_full, ev_late, ev_conflict, ev_flush_all, ev_slot_req;
+  logic ev_flush_dispatch;
   logic ev_reset_traffic, ev_first_cycle_access, ev_careful, ev_litmus_forbidden_reached;
 
   // Figures of the target measurements
@@ -393,6 +394,7 @@ module ysmt_lsu_tb_top;
     ev_late = core.ev_late;
     ev_conflict = core.ev_conflict;
     ev_flush_all = core.ev_flush_all;
+    ev_flush_dispatch = core.ev_flush_dispatch;
     ev_slot_req = slot_req && rst_n;
     ev_careful = careful != '0;
   endfunction
@@ -617,6 +619,7 @@ module ysmt_lsu_tb_top;
   cp_flush_and_commit: cover property (@(posedge clk) ev_flush_commit);
   cp_two_flushes: cover property (@(posedge clk) ev_two_flushes);
   cp_flush_all: cover property (@(posedge clk) ev_flush_all);
+  cp_flush_with_dispatch: cover property (@(posedge clk) ev_flush_dispatch);
   cp_fence_pass_in_m: cover property (@(posedge clk) ev_fence_pass_in_m);
   cp_careful_store_in_m: cover property (@(posedge clk) ev_careful_store_in_m);
   cp_careful_load_in_m: cover property (@(posedge clk) ev_careful_load_in_m);
