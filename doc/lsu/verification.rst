@@ -69,7 +69,8 @@ The core behaves as the interface chapter requires of it:
   and the program goes on after it. A micro-op with ``refetch`` at the head
   empties the thread by a flush and runs again from itself.
 * Mispredicts flush at random points, sometimes with ``all`` set, and can meet a
-  commit, a presentation or another thread's flush in the same cycle.
+  commit, a presentation, a dispatch of the same thread or another thread's
+  flush in the same cycle.
 
 Cache model
 ~~~~~~~~~~~

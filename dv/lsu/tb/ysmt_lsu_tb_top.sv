@@ -525,7 +525,7 @@ module ysmt_lsu_tb_top;
       end
       if (!rst_n) drive_junk();
       else drive_next();
-      ev_first_cycle_access = rst_n && cycle == reset_end + 1 && first_cycle_dispatch && load.valid &&
+      ev_first_cycle_access = rst_n && cycle == reset_end + 1 && first_cycle_dispatch && core.load_next.valid &&
                               resets_done > 0;
 
       #4;
