@@ -79,6 +79,8 @@ class tb_core;
   int unsigned slots_blocked, cycles_counted, writes_sent, stores_released, conflict_without_answer;
   int unsigned window_start, window_end, window_loads, window_stores, window_writes, window_released;
   int unsigned hit_latency_bad;
+  int unsigned drain_idle;
+  bit          check_drain;
 
   // Events of this cycle for the cover points
   bit ev_forward_hit, ev_park_without_miss, ev_store_refetch, ev_load_refetch, ev_late_refetch;
@@ -113,6 +115,7 @@ class tb_core;
     commit_pct = arg("commit_pct", 90);
     commit_cut_pct = arg("commit_cut_pct", 10);
     dispatch_min = arg("dispatch_min", 1);
+    check_drain = arg("check_drain", 1);
     dispatch_flush_pct = arg("dispatch_flush_pct", 1);
     misalign_pct = arg("misalign_pct", 0);
     range_pct = arg("range_pct", 0);
@@ -774,6 +777,16 @@ class tb_core;
       read_answer[now] = cache.answer_read(read, now);
       if (cache.inval_now.valid && cache.inval_now.line == read.addr[PaddrW-1:LineOffsetW]) ev_inval_in_m = 1'b1;
     end
+    // The drain presents a write in every cycle that begins with a ready store
+    op = ref_model.ready_store(now);
+    if (op != null && !write.valid) begin
+      drain_idle++;
+      if (check_drain)
+        ref_model.error(now, $sformatf("no write while %s is ready to be sent (committed in %0d, last write %0d, ready from %0d, older fence %s)",
+                                       op.name(), op.commit_cycle, op.last_write, op.ready_from,
+                                       op.prev_fence == null ? "none" : op.prev_fence.released ? "released" :
+                                       $sformatf("passed in %0d", ref_model.fence_pass_end(op.prev_fence))));
+    end
     if (write.valid) begin
       writes_sent++;
       if (now >= window_start && now < window_end) window_writes++;
@@ -791,6 +804,7 @@ class tb_core;
       ref_model.wrote_last_word[t] = write.word;
     end
     if (cache.external_next) cache.external_write();
+    ref_model.take_fill(cache.fill_now, now);
     mark_ready(cache.fill_now, now);
     if (cache.fill_now.valid && read_req.exists(now - 1) && read_req[now - 1].valid &&
         read_answer[now - 1] == CacheMiss && read_req[now - 1].addr[PaddrW-1:LineOffsetW] == cache.fill_now.line)

@@ -65,6 +65,10 @@ class tb_op;
   int unsigned pass_cycle;
   longint      write_id;
   bit          released;
+  int unsigned last_write;
+  int unsigned wait_fill;
+  int unsigned wait_since;
+  int unsigned ready_from;
 
   function new(int unsigned thread, int unsigned index);
     this.thread = thread;
@@ -73,6 +77,7 @@ class tb_op;
     write_id = Unresolved;
     pass_cycle = Never;
     wake_cycle = Never;
+    last_write = Never;
     perform_cycle = Never;
   endfunction
 

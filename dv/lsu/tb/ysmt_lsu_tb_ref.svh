@@ -25,8 +25,11 @@ class tb_ref;
   int unsigned loads_checked, loads_forwarded, loads_partly_forwarded, merged_writes, stores_performed;
   int unsigned coherence_checks, fence_checks;
 
+  bit          fence_chain;
+
   function new(tb_cache cache);
     this.cache = cache;
+    fence_chain = arg("fence_chain", 0);
     max_errors = arg("max_errors", 10);
   endfunction
 
@@ -293,6 +296,17 @@ class tb_ref;
       error(now, $sformatf("write of %s sent before its older fence %s passed", group[0].name(),
                            group[0].prev_fence.name()));
     merged = last + 1;
+    for (int g = 0; g <= last; g++) begin
+      group[g].last_write = now;
+      case (answer)
+        CacheMiss, CacheBusy: begin
+          group[g].wait_fill = answer == CacheMiss ? 1 : 2;
+          group[g].wait_since = now;
+        end
+        CacheConflict: group[g].ready_from = now + 2;
+        default: ;
+      endcase
+    end
     for (int g = last + 1; g < group.size(); g++)
       if (group[g].commit_cycle < now)
         error(now, $sformatf("write of thread %0d to word %h leaves out %s, committed before the write",
@@ -315,6 +329,69 @@ class tb_ref;
       end
       if (last > 0) merged_writes++;
     end
+  endfunction
+
+  // Wake the stores that wait for this fill, ready from the cycle after it and Q+2 at the earliest
+  function void take_fill(dc_line_t fill, int unsigned now);
+    tb_op store;
+    if (!fill.valid) return;
+    foreach (committed[t]) begin
+      foreach (committed[t][i]) begin
+        store = committed[t][i];
+        if (store.wait_fill == 0 || store.wait_since > now) continue;
+        if (store.wait_fill == 1 && store.line() != fill.line) continue;
+        store.wait_fill = 0;
+        store.ready_from = now + 1 > store.wait_since + 2 ? now + 1 : store.wait_since + 2;
+      end
+    end
+  endfunction
+
+  // End of the cycle in which a fence passes: the first cycle at whose start it is committed and
+  // every older store is performed, and with +fence_chain also its older fence has passed
+  function int unsigned fence_pass_end(tb_op fence);
+    int unsigned pass;
+    int unsigned older;
+    if (!fence.committed) return Never;
+    pass = fence.commit_cycle + 1;
+    foreach (fence.older_stores[i]) begin
+      if (!fence.older_stores[i].performed) return Never;
+      if (fence.older_stores[i].perform_cycle + 2 > pass) pass = fence.older_stores[i].perform_cycle + 2;
+    end
+    if (fence_chain && fence.prev_fence != null && !fence.prev_fence.released) begin
+      older = fence_pass_end(fence.prev_fence);
+      if (older == Never) return Never;
+      if (older + 1 > pass) pass = older + 1;
+    end
+    return pass;
+  endfunction
+
+  // A fence counts as passed from the cycle after it passes
+  function bit fence_passed_at(tb_op fence, int unsigned now);
+    int unsigned pass;
+    if (fence == null || fence.released) return 1'b1;
+    pass = fence_pass_end(fence);
+    return pass != Never && now > pass;
+  endfunction
+
+  // First store of any thread that is ready to be sent at the start of cycle now
+  function tb_op ready_store(int unsigned now);
+    tb_op store;
+    bit blocked;
+    foreach (committed[t]) begin
+      foreach (committed[t][i]) begin
+        store = committed[t][i];
+        if (!store.is_store() || store.performed || store.commit_cycle >= now) continue;
+        if (store.last_write == now - 1 || store.wait_fill != 0 || store.ready_from > now) continue;
+        if (!fence_passed_at(store.prev_fence, now)) continue;
+        blocked = 1'b0;
+        for (int j = 0; j < i; j++)
+          if (committed[t][j].is_store() && committed[t][j].word() == store.word() &&
+              !(committed[t][j].performed && committed[t][j].perform_cycle + 1 < now))
+            blocked = 1'b1;
+        if (!blocked) return store;
+      end
+    end
+    return null;
   endfunction
 
   // Number of leading committed stores and fences of a thread that may be released in cycle now
