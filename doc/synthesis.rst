@@ -841,8 +841,30 @@ data, the shift and the sign extension or NaN-boxing.
    ==================================  ============
    Figure                              Run 1
    ==================================  ============
-   Cells                               Not run
+   Cells                               167,844
+   Flops                               18,952
+   Area (um^2)                         21,929
+   Worst slack, register to register   50 ps
+   Worst slack, input to register      19 ps
+   Worst slack, register to output     -918 ps
+   Worst slack, input to output        106 ps
+   Total negative slack                -84,139 ps
+   Failing endpoints                   125
+   Synthesis run time                  602 s
+   Timing run time                     84 s
    ==================================  ============
+
+Run 1 was made on the design before the store queue kept an age matrix, on a
+machine at a load of about 25 on eight cores, with a peak memory of 1,308 MiB
+in synthesis. It misses 3.125 ns on the cache write request alone. Every
+failing endpoint is a bit of ``dc_write_o``, and the worst path runs from the
+store-queue head pointers of the allocation unit (``u_alloc/sq_head_q``)
+through the store queue and the drain's pick and merge to the port, with an
+arrival of 3106 ps. No register endpoint fails. The worst register path
+(50 ps) runs from the same head pointers through the store queue to the load
+queue entries, the worst input path (19 ps) from the read answer of
+``dc_read_i`` through the load pipeline to the store pipeline, and the worst
+path from the cache data to ``load_cpl_o`` has 106 ps of slack.
 
 The LSU is not laid out yet. ``syn/pnr/config.mk`` is prepared to lay it out
 unit by unit: when ``PNR_UNIT`` names a unit of the LSU (``ysmt_lsu_<unit>``,

@@ -1711,10 +1711,10 @@ engine's. The LSU's data files are ``build/coverage/data/lsu_<test>.dat``. A
 block without data, or with a missing or unreadable list, is reported as not
 measured and fails the report, while the other block is still reported.
 
-``dv/coverage/exclusions.txt`` lists the lines of both blocks that are left out, one per line
-with the text that must stand on that line and the reason. The report fails
-when the text no longer matches, so an edit of the RTL cannot move an exclusion
-to another line. A line is only excluded when a correct design can never reach
+``dv/coverage/exclusions.txt`` lists the lines of both blocks that are left
+out, one per line with the text that must stand on that line and the reason.
+The report fails when the text no longer matches, so an edit of the RTL cannot
+move an exclusion to another line. A line is only excluded when a correct design can never reach
 it, such as code that computes a flag for an assertion. A line that no test
 reaches needs a test instead.
 
