@@ -57,7 +57,7 @@ module ysmt_lsu_drain
     sq_vec_t same_word;
     sq_vec_t younger;
     sq_vec_t merge;
-    sq_vec_t first_pending;
+    sq_vec_t pending_store;
 
     // Classify the entries
     always_comb begin
@@ -67,6 +67,7 @@ module ysmt_lsu_drain
         unperformed[entry] = pending[entry] && !entries_i[thread][entry].fence &&
             entries_i[thread][entry].addressed;
         unpassed[entry] = pending[entry] && entries_i[thread][entry].fence;
+        pending_store[entry] = pending[entry] && !entries_i[thread][entry].fence;
         waiting[entry] = entries_i[thread][entry].valid && entries_i[thread][entry].committed &&
             !entries_i[thread][entry].fence && !entries_i[thread][entry].faulted &&
             entries_i[thread][entry].state == StoreWait;
@@ -137,12 +138,12 @@ module ysmt_lsu_drain
 
     assign ready[thread] = candidate != '0;
 
-    // Pass a committed fence once every older store is performed
+    // Pass every committed fence whose older stores are all performed; fences with no store
+    // between them pass together
     always_comb begin
       for (int entry = 0; entry < SqEntries; entry++) begin
-        first_pending[entry] = pending[entry] && (pending & older_i[thread][entry]) == '0;
-        pass_o[thread][entry] = first_pending[entry] && entries_i[thread][entry].fence &&
-            entries_i[thread][entry].committed;
+        pass_o[thread][entry] = unpassed[entry] && entries_i[thread][entry].committed &&
+            (pending_store & older_i[thread][entry]) == '0;
       end
     end
 

@@ -193,12 +193,16 @@ module ysmt_lsu_store_pipe
         end
       end
 
-      // Find the first load or store of a dispatch of the thread
+      // Find the first load or store of a dispatch of the thread that a flush of the same
+      // cycle leaves alive
       dispatched = 1'b0;
       first_seq  = '0;
       for (int slot = DispatchWidth - 1; slot >= 0; slot--) begin
         if (dispatch_i.valid && dispatch_i.thread == ThreadW'(thread) &&
-            dispatch_i.slot[slot].valid && dispatch_i.slot[slot].kind != MemFence) begin
+            dispatch_i.slot[slot].valid && dispatch_i.slot[slot].kind != MemFence &&
+            !flush_kills(
+                flush_i[thread], dispatch_i.slot[slot].seq
+            )) begin
           dispatched = 1'b1;
           first_seq  = dispatch_i.slot[slot].seq;
         end
@@ -210,12 +214,6 @@ module ysmt_lsu_store_pipe
             careful_d[thread] = CarefulFlushed;
           end
         end
-        CarefulFlushed: begin
-          if (dispatched && !flush_i[thread].valid) begin
-            careful_d[thread]  = CarefulTracking;
-            recorded_d[thread] = first_seq;
-          end
-        end
         CarefulTracking: begin
           if (flush_kills(flush_i[thread], recorded_q[thread])) begin
             careful_d[thread] = CarefulFlushed;
@@ -225,6 +223,12 @@ module ysmt_lsu_store_pipe
         end
         default: ;
       endcase
+
+      // Track the first load or store dispatched once the end has started
+      if (careful_d[thread] == CarefulFlushed && dispatched) begin
+        careful_d[thread]  = CarefulTracking;
+        recorded_d[thread] = first_seq;
+      end
 
       // A refetch arms the mode again, keeping the older recorded micro-op
       if (refetched) begin
