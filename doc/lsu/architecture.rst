@@ -242,7 +242,8 @@ Each cycle the drain classifies the entries of every thread from the current
 state. A store waits when it is committed, in ``StoreWait`` and not faulted. It
 is blocked by an older unperformed store in the same word (same-word matrix) or
 by an older unpassed fence. The oldest waiting, unblocked store of a thread is
-chosen, and the later waiting stores of its word before the next fence join it.
+chosen, and the committed stores to its word that follow it without a gap join
+it. Any other entry (a fence, another word, an uncommitted store) ends the run.
 For every byte lane the youngest store of the group that writes the lane gives
 the byte. Threads with a store are served from a rotating pointer. The write is
 presented in the same cycle, and the group is registered for the answer in the

@@ -56,6 +56,7 @@ module ysmt_lsu_drain
     sq_vec_t oldest;
     sq_vec_t same_word;
     sq_vec_t younger;
+    sq_vec_t breaker;
     sq_vec_t merge;
     sq_vec_t pending_store;
 
@@ -90,7 +91,8 @@ module ysmt_lsu_drain
       end
     end
 
-    // Merge the later waiting stores to the same word before the next fence
+    // Merge the contiguous run of committed stores to the same word after the oldest; any
+    // other entry (a fence, another word, an uncommitted store) ends the run
     always_comb begin
       same_word = '0;
       younger = '0;
@@ -106,7 +108,14 @@ module ysmt_lsu_drain
           end
         end
       end
-      merge = waiting & ~behind_fence & same_word & younger;
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        breaker[entry] = entries_i[thread][entry].valid && younger[entry] &&
+            !(waiting[entry] && same_word[entry]);
+      end
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        merge[entry] = waiting[entry] && same_word[entry] && younger[entry] &&
+            (breaker & older_i[thread][entry]) == '0;
+      end
       group[thread] = merge | oldest;
     end
 
