@@ -838,33 +838,43 @@ data, the shift and the sign extension or NaN-boxing.
 
 .. table:: Results of ``make synth-lsu``
 
-   ==================================  ============
-   Figure                              Run 1
-   ==================================  ============
-   Cells                               167,844
-   Flops                               18,952
-   Area (um^2)                         21,929
-   Worst slack, register to register   50 ps
-   Worst slack, input to register      19 ps
-   Worst slack, register to output     -918 ps
-   Worst slack, input to output        106 ps
-   Total negative slack                -84,139 ps
-   Failing endpoints                   125
-   Synthesis run time                  602 s
-   Timing run time                     84 s
-   ==================================  ============
+   ==================================  ============  ============
+   Figure                              Run 1         Run 2
+   ==================================  ============  ============
+   Cells                               167,844       174,657
+   Flops                               18,952        19,976
+   Area (um^2)                         21,929        23,183
+   Worst slack, register to register   50 ps         257 ps
+   Worst slack, input to register      19 ps         116 ps
+   Worst slack, register to output     -918 ps       537 ps
+   Worst slack, input to output        106 ps        73 ps
+   Total negative slack                -84,139 ps    0 ps
+   Failing endpoints                   125           0
+   Synthesis run time                  602 s         796 s
+   Timing run time                     84 s          123 s
+   ==================================  ============  ============
 
-Run 1 was made on the design before the store queue kept an age matrix, on a
-machine at a load of about 25 on eight cores, with a peak memory of 1,308 MiB
-in synthesis. It misses 3.125 ns on the cache write request alone. Every
-failing endpoint is a bit of ``dc_write_o``, and the worst path runs from the
-store-queue head pointers of the allocation unit (``u_alloc/sq_head_q``)
-through the store queue and the drain's pick and merge to the port, with an
-arrival of 3106 ps. No register endpoint fails. The worst register path
-(50 ps) runs from the same head pointers through the store queue to the load
-queue entries, the worst input path (19 ps) from the read answer of
-``dc_read_i`` through the load pipeline to the store pipeline, and the worst
-path from the cache data to ``load_cpl_o`` has 106 ps of slack.
+Each column is one run of ``make synth-lsu`` on a different design. Both ran on
+a machine at a load of 20 to 30 on eight cores and peaked at 1.1 to 1.3 GB in
+synthesis and under 1 GB in timing.
+
+* Run 1 was made on the design before the store queue kept an age matrix. It
+  misses 3.125 ns on the cache write request alone. Every failing endpoint is a
+  bit of ``dc_write_o``, and the worst path runs from the store-queue head
+  pointers of the allocation unit (``u_alloc/sq_head_q``) through the store
+  queue and the drain's pick and merge to the port, with an arrival of
+  3106 ps.
+* Run 2 has the age matrix of the store queue, from which the drain picks,
+  merges and passes fences. It meets 3.125 ns before placement on every path.
+
+In run 2 the worst path runs from the read data of ``dc_read_i`` through the
+byte merge and the formatting of the load pipeline to ``late_cpl_o``, with
+73 ps of slack in the 625 ps that the budgets leave between the cache data and
+the completion. The worst input-to-register path (116 ps) runs from the write
+answer of ``dc_write_i`` into the store-queue entries, and the worst register
+path (257 ps) from ``u_alloc/sq_head_q`` through the store queue into the load
+queue entries. The cache write request now leaves the flops of the store queue
+through the drain at 1650 ps, 537 ps before its budget.
 
 The LSU is not laid out yet. ``syn/pnr/config.mk`` is prepared to lay it out
 unit by unit: when ``PNR_UNIT`` names a unit of the LSU (``ysmt_lsu_<unit>``,
