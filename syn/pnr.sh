@@ -16,7 +16,10 @@ case "$unit" in
     ysmt_dispatch | ysmt_rename | ysmt_map_table)
     instance=u_${unit#ysmt_}
     ;;
-  ysmt_lsu_*) instance= ;;
+  ysmt_lsu_*)
+    [ -f "rtl/lsu/$unit.sv" ] || { echo "pnr: no LSU unit rtl/lsu/$unit.sv" >&2; exit 1; }
+    instance=
+    ;;
   *)
     echo "usage: PNR_UNIT=<unit> make pnr (for example PNR_UNIT=ysmt_partition)" >&2
     exit 1
