@@ -838,25 +838,25 @@ data, the shift and the sign extension or NaN-boxing.
 
 .. table:: Results of ``make synth-lsu``
 
-   ==================================  ============  ============
-   Figure                              Run 1         Run 2
-   ==================================  ============  ============
-   Cells                               167,844       174,657
-   Flops                               18,952        19,976
-   Area (um^2)                         21,929        23,183
-   Worst slack, register to register   50 ps         257 ps
-   Worst slack, input to register      19 ps         116 ps
-   Worst slack, register to output     -918 ps       537 ps
-   Worst slack, input to output        106 ps        73 ps
-   Total negative slack                -84,139 ps    0 ps
-   Failing endpoints                   125           0
-   Synthesis run time                  602 s         796 s
-   Timing run time                     84 s          123 s
-   ==================================  ============  ============
+   ==================================  ============  ============  ============
+   Figure                              Run 1         Run 2         Run 3
+   ==================================  ============  ============  ============
+   Cells                               167,844       174,657       174,577
+   Flops                               18,952        19,976        19,976
+   Area (um^2)                         21,929        23,183        23,191
+   Worst slack, register to register   50 ps         257 ps        211 ps
+   Worst slack, input to register      19 ps         116 ps        97 ps
+   Worst slack, register to output     -918 ps       537 ps        412 ps
+   Worst slack, input to output        106 ps        73 ps         150 ps
+   Total negative slack                -84,139 ps    0 ps          0 ps
+   Failing endpoints                   125           0             0
+   Synthesis run time                  602 s         796 s         878 s
+   Timing run time                     84 s          123 s         136 s
+   ==================================  ============  ============  ============
 
-Each column is one run of ``make synth-lsu`` on a different design. Both ran on
-a machine at a load of 20 to 30 on eight cores and peaked at 1.1 to 1.3 GB in
-synthesis and under 1 GB in timing.
+Each column is one run of ``make synth-lsu`` on a different design. Every run
+had a machine at a load of 20 to 30 on eight cores and peaked at 1.1 to 1.3 GB
+in synthesis and under 1 GB in timing.
 
 * Run 1 was made on the design before the store queue kept an age matrix. It
   misses 3.125 ns on the cache write request alone. Every failing endpoint is a
@@ -866,15 +866,21 @@ synthesis and under 1 GB in timing.
   3106 ps.
 * Run 2 has the age matrix of the store queue, from which the drain picks,
   merges and passes fences. It meets 3.125 ns before placement on every path.
+* Run 3 adds the merge of only the contiguous committed stores of a word, the
+  hold of a careful load until every older load has performed, and the end of
+  careful mode when its marker performs. It meets 3.125 ns before placement on
+  every path.
 
-In run 2 the worst path runs from the read data of ``dc_read_i`` through the
-byte merge and the formatting of the load pipeline to ``late_cpl_o``, with
-73 ps of slack in the 625 ps that the budgets leave between the cache data and
-the completion. The worst input-to-register path (116 ps) runs from the write
-answer of ``dc_write_i`` into the store-queue entries, and the worst register
-path (257 ps) from ``u_alloc/sq_head_q`` through the store queue into the load
-queue entries. The cache write request now leaves the flops of the store queue
-through the drain at 1650 ps, 537 ps before its budget.
+In run 3 the worst path runs from the write answer of ``dc_write_i`` through
+the drain and the allocation unit into the store-queue entries, with 97 ps of
+slack. The path from the read data of ``dc_read_i`` through the byte merge and
+the formatting of the load pipeline to ``load_cpl_o`` and ``late_cpl_o`` has
+150 ps of slack in the 625 ps that the budgets leave between the cache data and
+the completion, and the worst register path (211 ps) runs from
+``u_alloc/sq_head_q`` through the store queue into the load queue entries. The
+cache write request leaves the flops of the store queue through the drain at
+1775 ps, 412 ps before its budget. The design after run 3, with only wiring in
+the top, has not been synthesized.
 
 The LSU is not laid out yet. ``syn/pnr/config.mk`` is prepared to lay it out
 unit by unit: when ``PNR_UNIT`` names a unit of the LSU (``ysmt_lsu_<unit>``,
