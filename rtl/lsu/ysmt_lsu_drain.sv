@@ -91,8 +91,8 @@ module ysmt_lsu_drain
       end
     end
 
-    // Merge the contiguous run of committed stores to the same word after the oldest; any
-    // other entry (a fence, another word, an uncommitted store) ends the run
+    // Merge the contiguous run of committed stores to the same word after the oldest
+    // Any other entry (a fence, another word, an uncommitted store) ends the run.
     always_comb begin
       same_word = '0;
       younger = '0;
@@ -147,8 +147,8 @@ module ysmt_lsu_drain
 
     assign ready[thread] = candidate != '0;
 
-    // Pass every committed fence whose older stores are all performed; fences with no store
-    // between them pass together
+    // Pass every committed fence whose older stores are all performed
+    // Fences with no store between them pass in the same cycle.
     always_comb begin
       for (int entry = 0; entry < SqEntries; entry++) begin
         pass_o[thread][entry] = unpassed[entry] && entries_i[thread][entry].committed &&

@@ -303,7 +303,8 @@ module ysmt_lsu_load_queue
     end
   end
 
-  // Collect the ready parked loads; a load parked in M is not ready before the cycle after its W
+  // Collect the ready parked loads
+  // A load that parked in M is held back in its W cycle, because it is not ready before W+1.
   lq_vec_t [NumThreads-1:0] ready;
   logic ready_any;
 
