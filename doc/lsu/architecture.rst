@@ -315,9 +315,11 @@ three completion ports.
                         is recorded
    ``CarefulFlushed``   A flush killed the recorded micro-op; waiting for the next
                         load or store of the thread to be dispatched
-   ``CarefulTracking``  Waiting for that load or store to complete
+   ``CarefulTracking``  Waiting for that load or store to perform
    ===================  ============================================================
 
 A completion with refetch moves any state to ``CarefulArmed``. A completion of
-the tracked micro-op without refetch ends the mode, and a flush that kills it
-goes back to ``CarefulFlushed``.
+the tracked micro-op without exception or refetch ends the mode, and a flush
+that kills it goes back to ``CarefulFlushed``. A load or store dispatched in
+the cycle of a flush that leaves it alive counts as dispatched after that
+flush.
