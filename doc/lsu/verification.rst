@@ -141,6 +141,11 @@ cache read, in the cycle before its completion.
                                 thread in its word, merged with every later committed store of
                                 the word before the next fence, with the youngest byte winning.
                                 No second write of the word while one is unanswered
+   Drain                        A write in every cycle that begins with a committed store that
+                                is ready: no write of it unanswered, no fill awaited (a miss or
+                                busy answer waits for a fill in Q or later, a conflict until
+                                Q+2), every older fence passed and every older store of its word
+                                performed
    No forwarding between        Follows from the load-value check, which takes bytes only from
    threads                      memory and from the load's own thread
    Releases                     ``release_o.loads`` equals the loads committed in the cycle

@@ -81,6 +81,7 @@ class tb_core;
   int unsigned hit_latency_bad;
   int unsigned drain_idle;
   bit          check_drain;
+  bit          check_status;
 
   // Events of this cycle for the cover points
   bit ev_forward_hit, ev_park_without_miss, ev_store_refetch, ev_load_refetch, ev_late_refetch;
@@ -116,6 +117,7 @@ class tb_core;
     commit_cut_pct = arg("commit_cut_pct", 10);
     dispatch_min = arg("dispatch_min", 1);
     check_drain = arg("check_drain", 1);
+    check_status = arg("check_status", 1);
     dispatch_flush_pct = arg("dispatch_flush_pct", 1);
     misalign_pct = arg("misalign_pct", 0);
     range_pct = arg("range_pct", 0);
@@ -561,6 +563,64 @@ class tb_core;
     if (op.is_store() && chance(young_flush_pct)) thread.young_flush_pending = 1'b1;
   endfunction
 
+  // Status the outcome table gives a port load whose M is cycle read_cycle, with its reason
+  function load_status_e expected_status(tb_op op, int unsigned read_cycle, output string reason);
+    tb_thread thread;
+    tb_op older;
+    tb_op source;
+    cause_t cause;
+    thread = threads[op.thread];
+    reason = "";
+    if (ref_model.access_fault(op, cause)) begin
+      reason = "the access faults";
+      return LoadHit;
+    end
+    if (op.prev_fence != null && !ref_model.fence_passed_at(op.prev_fence, read_cycle)) begin
+      reason = $sformatf("older fence %s has not passed", op.prev_fence.name());
+      return LoadMiss;
+    end
+    source = null;
+    for (int i = int'(op.index) - 1; i >= 0 && thread.careful_was; i--) begin
+      older = thread.prog[i];
+      if (older.trapped) continue;
+      if (older.committed && older.commit_cycle < read_cycle) break;
+      if (thread.careful_was && older.is_store() && !(older.presentations > 0 && older.present_cycle < read_cycle)) begin
+        reason = $sformatf("careful, older store %s not presented", older.name());
+        return LoadMiss;
+      end
+      if (thread.careful_was && older.is_load() && !(older.completed && older.complete_cycle < read_cycle)) begin
+        reason = $sformatf("careful, older load %s not completed", older.name());
+        return LoadMiss;
+      end
+    end
+    for (int i = int'(op.index) - 1; i >= 0; i--) begin
+      older = thread.prog[i];
+      if (older.released) break;
+      if (!older.is_store() || older.trapped || older.word() != op.word() || (older.mask & op.mask) == '0) continue;
+      if (!(older.presentations > 0 && older.present_cycle < read_cycle) || ref_model.access_fault(older, cause))
+        continue;
+      if (older.performed && older.perform_cycle + 1 < read_cycle) continue;
+      source = older;
+      break;
+    end
+    if (source != null) begin
+      reason = $sformatf("youngest overlapping older store %s covers %s of it", source.name(),
+                         (source.mask & op.mask) == op.mask ? "all" : "part");
+      return (source.mask & op.mask) == op.mask ? LoadHit : LoadMiss;
+    end
+    if (!(read_req.exists(read_cycle) && read_req[read_cycle].valid &&
+          read_req[read_cycle].thread == thread_t'(op.thread) && read_req[read_cycle].addr == op.addr)) begin
+      reason = "no cache read in its M";
+      return LoadHit;
+    end
+    reason = $sformatf("cache answer %s", read_answer[read_cycle].name());
+    case (read_answer[read_cycle])
+      CacheDone, CacheError: return LoadHit;
+      CacheMiss, CacheBusy: return LoadMiss;
+      default: return LoadConflict;
+    endcase
+  endfunction
+
   // Check the outputs of this cycle against the ops and the reference
   function void check_outputs(int unsigned now, lsu_status_t status, lsu_cpl_t load_cpl, lsu_cpl_t late_cpl,
                               lsu_cpl_t store_cpl, lsu_release_t [NumThreads-1:0] releases, logic slot_req,
@@ -581,6 +641,14 @@ class tb_core;
         ref_model.error(now, $sformatf("load %s presented in cycle %0d: status valid %0d thread %0d seq %0d",
                                        op.name(), now - 2, status.valid, status.thread, status.seq));
       end else begin
+        if (check_status && !op.killed) begin
+          string reason;
+          load_status_e expected;
+          expected = expected_status(op, now - 1, reason);
+          if (status.status != expected || reason == "no cache read in its M")
+            ref_model.error(now, $sformatf("load %s presented in cycle %0d: status %s, expected %s (%s)", op.name(),
+                                           now - 2, status.status.name(), expected.name(), reason));
+        end
         case (status.status)
           LoadHit: begin
             hit_statuses++;

@@ -25,11 +25,8 @@ class tb_ref;
   int unsigned loads_checked, loads_forwarded, loads_partly_forwarded, merged_writes, stores_performed;
   int unsigned coherence_checks, fence_checks;
 
-  bit          fence_chain;
-
   function new(tb_cache cache);
     this.cache = cache;
-    fence_chain = arg("fence_chain", 0);
     max_errors = arg("max_errors", 10);
   endfunction
 
@@ -347,20 +344,14 @@ class tb_ref;
   endfunction
 
   // End of the cycle in which a fence passes: the first cycle at whose start it is committed and
-  // every older store is performed, and with +fence_chain also its older fence has passed
+  // every older store is performed
   function int unsigned fence_pass_end(tb_op fence);
     int unsigned pass;
-    int unsigned older;
     if (!fence.committed) return Never;
     pass = fence.commit_cycle + 1;
     foreach (fence.older_stores[i]) begin
       if (!fence.older_stores[i].performed) return Never;
       if (fence.older_stores[i].perform_cycle + 2 > pass) pass = fence.older_stores[i].perform_cycle + 2;
-    end
-    if (fence_chain && fence.prev_fence != null && !fence.prev_fence.released) begin
-      older = fence_pass_end(fence.prev_fence);
-      if (older == Never) return Never;
-      if (older + 1 > pass) pass = older + 1;
     end
     return pass;
   endfunction
