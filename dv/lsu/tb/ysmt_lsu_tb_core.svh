@@ -614,6 +614,8 @@ class tb_core;
       return LoadHit;
     end
     reason = $sformatf("cache answer %s", read_answer[read_cycle].name());
+    if (op.prev_fence != null && !op.prev_fence.released)
+      reason = {reason, $sformatf(", older fence passed at the end of %0d", ref_model.fence_pass_end(op.prev_fence))};
     case (read_answer[read_cycle])
       CacheDone, CacheError: return LoadHit;
       CacheMiss, CacheBusy: return LoadMiss;
