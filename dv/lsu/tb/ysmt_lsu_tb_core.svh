@@ -605,7 +605,9 @@ class tb_core;
     end
     if (source != null) begin
       reason = $sformatf("youngest overlapping older store %s covers %s of it", source.name(),
-                         (source.mask & op.mask) == op.mask ? "all" : "part");
+                         (source.mask & op.mask) == op.mask ? "every byte" : "a part");
+      if (op.prev_fence != null && !op.prev_fence.released)
+        reason = {reason, $sformatf(", older fence passed at the end of %0d", ref_model.fence_pass_end(op.prev_fence))};
       return (source.mask & op.mask) == op.mask ? LoadHit : LoadMiss;
     end
     if (!(read_req.exists(read_cycle) && read_req[read_cycle].valid &&
