@@ -565,6 +565,7 @@ class tb_core;
 
   // Status the outcome table gives a port load whose M is cycle read_cycle, with its reason
   function load_status_e expected_status(tb_op op, int unsigned read_cycle, output string reason);
+    string part;
     tb_thread thread;
     tb_op older;
     tb_op source;
@@ -604,8 +605,8 @@ class tb_core;
       break;
     end
     if (source != null) begin
-      reason = $sformatf("youngest overlapping older store %s covers %s of it", source.name(),
-                         (source.mask & op.mask) == op.mask ? "every byte" : "a part");
+      part = (source.mask & op.mask) == op.mask ? "every byte" : "a part";
+      reason = $sformatf("youngest overlapping older store %s covers %s of it", source.name(), part);
       if (op.prev_fence != null && !op.prev_fence.released)
         reason = {reason, $sformatf(", older fence passed at the end of %0d", ref_model.fence_pass_end(op.prev_fence))};
       return (source.mask & op.mask) == op.mask ? LoadHit : LoadMiss;
