@@ -117,8 +117,11 @@ cache read, in the cycle before its completion.
    Check                        Rule
    ===========================  ==================================================================
    Status                       Exactly one status in A+2 for every load presented, also when it
-                                is killed. ``LoadConflict`` only after a cache conflict answer to
-                                that load
+                                is killed. For a live load it is the status that the outcome table
+                                gives from the state at the start of its M: an older fence not
+                                passed, careful mode with an older store not presented or an older
+                                load not completed, the youngest overlapping older store not
+                                performed, or else the cache answer
    Completions                  A load completion in A+2 with every ``LoadHit`` of a live load,
                                 a late completion only for a parked live load, a store completion
                                 in A+2 for every live store, nothing for a killed micro-op from its
