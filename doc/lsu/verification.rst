@@ -117,8 +117,11 @@ cache read, in the cycle before its completion.
    Check                        Rule
    ===========================  ==================================================================
    Status                       Exactly one status in A+2 for every load presented, also when it
-                                is killed. ``LoadConflict`` only after a cache conflict answer to
-                                that load
+                                is killed. For a live load it is the status that the outcome table
+                                gives from the state at the start of its M: an older fence not
+                                passed, careful mode with an older store not presented or an older
+                                load not completed, the youngest overlapping older store not
+                                performed, or else the cache answer
    Completions                  A load completion in A+2 with every ``LoadHit`` of a live load,
                                 a late completion only for a parked live load, a store completion
                                 in A+2 for every live store, nothing for a killed micro-op from its
@@ -141,6 +144,11 @@ cache read, in the cycle before its completion.
                                 thread in its word, merged with every later committed store of
                                 the word before the next fence, with the youngest byte winning.
                                 No second write of the word while one is unanswered
+   Drain                        A write in every cycle that begins with a committed store that
+                                is ready: no write of it unanswered, no fill awaited (a miss or
+                                busy answer waits for a fill in Q or later, a conflict until
+                                Q+2), every older fence passed and every older store of its word
+                                performed
    No forwarding between        Follows from the load-value check, which takes bytes only from
    threads                      memory and from the load's own thread
    Releases                     ``release_o.loads`` equals the loads committed in the cycle
