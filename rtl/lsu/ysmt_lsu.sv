@@ -84,16 +84,6 @@ module ysmt_lsu
   sq_vec_t       [NumThreads-1:0]                fence_pass;
   sq_vec_t       [NumThreads-1:0]                store_performed;
 
-  // Line of the cache write of this cycle, for the changed marks
-  dc_line_t                                      write_line;
-
-  assign write_line = '{valid: dc_write_o.valid, line: word_line(dc_write_o.word)};
-
-  // Stores performed by the end of this cycle are released at its end
-  sq_vec_t [NumThreads-1:0] sq_performed_end;
-
-  assign sq_performed_end = sq_performed | store_performed;
-
   ysmt_lsu_alloc u_alloc (
       .clk_i,
       .rst_ni,
@@ -106,7 +96,8 @@ module ysmt_lsu
       .lq_seq_i(lq_seq),
       .sq_valid_i(sq_valid),
       .sq_committed_i(sq_committed),
-      .sq_performed_i(sq_performed_end),
+      .sq_performed_i(sq_performed),
+      .sq_performing_i(store_performed),
       .sq_seq_i(sq_seq),
       .lq_alloc_o(lq_alloc),
       .lq_alloc_data_o(lq_alloc_data),
@@ -131,8 +122,9 @@ module ysmt_lsu
       .finish_i(load_finish),
       .fill_i(dc_fill_i),
       .inval_i(dc_inval_i),
-      .write_line_i(write_line),
+      .write_valid_i(dc_write_o.valid),
       .write_thread_i(dc_write_o.thread),
+      .write_word_i(dc_write_o.word),
       .performed_i(store_performed),
       .fence_i(fence),
       .addrless_i(addrless),

@@ -24,6 +24,7 @@ module ysmt_lsu_alloc
     input sq_vec_t [NumThreads-1:0]                sq_valid_i,
     input sq_vec_t [NumThreads-1:0]                sq_committed_i,
     input sq_vec_t [NumThreads-1:0]                sq_performed_i,
+    input sq_vec_t [NumThreads-1:0]                sq_performing_i,
     input seq_t    [NumThreads-1:0][SqEntries-1:0] sq_seq_i,
 
     // Entry allocation, commit and free
@@ -109,6 +110,7 @@ module ysmt_lsu_alloc
   always_comb begin
     commit_count_t loads;
     commit_count_t stores;
+    sq_vec_t released;
     sq_pick_t unperformed;
     lq_count_t lq_killed;
     sq_count_t sq_killed;
@@ -138,9 +140,9 @@ module ysmt_lsu_alloc
         sq_killed = sq_killed + sq_count_t'(sq_kill[thread][entry]);
       end
 
-      // Release the performed stores and fences in order from the head
-      unperformed =
-          sq_first(~(sq_valid_i[thread] & sq_performed_i[thread]), sq_head_q[thread][SqEntryW-1:0]);
+      // Release the stores and fences performed by the end of this cycle, in order from the head
+      released = sq_valid_i[thread] & (sq_performed_i[thread] | sq_performing_i[thread]);
+      unperformed = sq_first(~released, sq_head_q[thread][SqEntryW-1:0]);
       sq_released[thread] = unperformed.valid ? sq_count_t
           '(sq_offset(unperformed.entry, sq_head_q[thread][SqEntryW-1:0])) : sq_count_t'(SqEntries);
       for (int entry = 0; entry < SqEntries; entry++) begin

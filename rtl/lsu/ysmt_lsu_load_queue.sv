@@ -25,8 +25,9 @@ module ysmt_lsu_load_queue
     // Cache events, performed stores and store queue state
     input dc_line_t                      fill_i,
     input dc_line_t                      inval_i,
-    input dc_line_t                      write_line_i,
+    input logic                          write_valid_i,
     input thread_t                       write_thread_i,
+    input word_addr_t                    write_word_i,
     input sq_vec_t      [NumThreads-1:0] performed_i,
     input sq_point_t    [NumThreads-1:0] fence_i,
     input sq_point_t    [NumThreads-1:0] addrless_i,
@@ -82,8 +83,8 @@ module ysmt_lsu_load_queue
         line = addr_line(entries_q[thread][entry].addr);
         fill_match[thread][entry] = fill_i.valid && line == fill_i.line;
         snoop_match[thread][entry] = (inval_i.valid && line == inval_i.line) ||
-            (write_line_i.valid && write_thread_i != ThreadW'(thread) &&
-             line == write_line_i.line);
+            (write_valid_i && write_thread_i != ThreadW'(thread) &&
+             line == word_line(write_word_i));
       end
     end
   end
