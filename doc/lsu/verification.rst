@@ -44,8 +44,9 @@ Each thread runs a program of loads (``LB`` to ``LWU``, ``FLW``, ``FLD``),
 stores (``SB`` to ``SD``, ``FSW``, ``FSD``) and fences. Addresses fall in a small
 window so that accesses alias often: most fall in the first 32 bytes of one
 line, some in the next line, and the rest spread over 16 other lines. Every
-store writes data whose bytes are unique among the last 256 stores of its
-thread, which lets the reference model tell which stores a write carries. The
+store writes data whose bytes are unique in their lane of the word among the
+last 256 stores of its thread, which lets the reference model tell which stores
+a write carries. The
 program is generated as it is dispatched, so a mispredict replaces the killed
 part with another path, while a refetch or a trap runs the same instructions
 again. A pattern plusarg replaces the random mix by a fixed access pattern, and

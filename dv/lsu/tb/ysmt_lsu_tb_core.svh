@@ -172,8 +172,9 @@ class tb_core;
       op.dst_class = RegNone;
       op.store_serial = thread.store_serial++;
       op.data = xlen_t'(rand64());
+      // Make each byte unique in its lane among the last 256 stores of the thread
       for (int i = 0; i < WordBytes; i++)
-        op.data[8*i+:8] = 8'(op.store_serial * 13 + i * 41 + thread.id * 97);
+        op.data[8*i+:8] = 8'(op.store_serial * 13 + (int'(addr[WordOffsetW-1:0]) + i) * 41 + thread.id * 97);
     end
   endfunction
 
