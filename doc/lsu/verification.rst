@@ -45,8 +45,7 @@ stores (``SB`` to ``SD``, ``FSW``, ``FSD``) and fences. Addresses fall in a smal
 window so that accesses alias often: most fall in the first 32 bytes of one
 line, some in the next line, and the rest spread over 16 other lines. Every
 store writes data whose bytes are unique in their lane of the word among the
-last 256 stores of its thread, which lets the reference model tell which stores
-a write carries. The
+last 256 stores of its thread, so a wrong merge shows in the data of a write. The
 program is generated as it is dispatched, so a mispredict replaces the killed
 part with another path, while a refetch or a trap runs the same instructions
 again. A pattern plusarg replaces the random mix by a fixed access pattern, and
@@ -142,9 +141,11 @@ cache read, in the cycle before its completion.
                                 commit and after every older store's write. A store younger than
                                 a fence is not written before
    Writes                       Every write carries the oldest committed unperformed store of its
-                                thread in its word, merged with every later committed store of
-                                the word before the next fence, with the youngest byte winning.
-                                No second write of the word while one is unanswered
+                                thread in its word, merged with the contiguous run of stores to
+                                the word committed after it, with the youngest byte winning. A
+                                fence, a store to another word or a store not yet committed ends
+                                the run. No second write of the word before the answer of the
+                                first
    Drain                        A write in every cycle that begins with a committed store that
                                 is ready: no write of it unanswered, no fill awaited (a miss or
                                 busy answer waits for a fill in Q or later, a conflict until
@@ -286,7 +287,8 @@ reach each. They cover forwarding, parking without a miss, late completions,
 conflicts, a fill in a load's W and an invalidation in its M, every kind of
 refetch report, careful mode held across a younger mispredict, the L2 and L4
 timings, merged writes, write retries and errors, every exception, a load
-presented in its flush cycle, a flush and a commit of one thread in one cycle,
+presented in its flush cycle, a flush and a commit or a dispatch of one thread
+in one cycle,
 flushes of two threads in one cycle, flushes with ``all``, sequence wrap, full
 queues, slot requests, a reset in traffic and an access in the first cycle after
 it.
@@ -318,3 +320,50 @@ To look into a failure, run the binary with the plusargs of the test and
 pattern (``careful_store``, ``reads_twice``, ``writer``, ``fence_mix``,
 ``partial``, ``stream``, ``seq_sd``, ``subword``, ``miss_loads``,
 ``hit_loads``, ``forward``).
+
+Results
+-------
+
+The table gives the results of the last run of the suite on the RTL of this
+branch, with the test that measured each figure. The suite ran with
+``make test-lsu`` (43 tests, 43 passed, no known failures) and again with
+``make coverage-lsu``, which gave the same verdicts.
+
+.. table:: Targets
+
+   ===========================================  ==========  ==========================  ==================================
+   Target                                       Required    Measured                    Test
+   ===========================================  ==========  ==========================  ==================================
+   Loads accepted per cycle, all hits           1           1.000                       ``target_load_store_rate``
+   Stores accepted per cycle, all hits          1           1.000                       ``target_load_store_rate``
+   Writes drained per cycle, sequential         1           1.000                       ``l8_drain_sequential``
+   8-byte stores
+   Stores drained per cycle, byte stores into   1           1.000 (0.500 writes)        ``l8_drain_subword``
+   one word
+   Status and hit data, forwarding included     A+2         A+2 for every load of       ``target_hit_forward_latency``
+                                                            every test (677 forwarded   and every test
+                                                            in the target test)
+   Load-port slots taken by parked loads        1 in 8      1 in 17.0 (220 of 3,744     ``l7_isolation_parked_loads``
+                                                at most     cycles)
+   Conflict answers caused for another thread   0           0                           ``l7_isolation_parked_loads``
+   Oldest ready parked load enters A            40 cycles   31 cycles                   ``target_progress``
+                                                at most
+   A thread refetched again and again           Completes   600 micro-ops, 71 refetch   ``target_refetch_progress``
+   completes its program                                    flushes
+   ===========================================  ==========  ==========================  ==================================
+
+No litmus test showed an outcome that RVWMO forbids. Without fences the relaxed
+outcomes did occur: ``r1 = 1, r2 = 0`` of ``mp`` 31 times, ``r1 = 0, r2 = 0``
+of ``sb`` 60 times and ``x = 1, y = 1`` of ``2p2w`` 8 times in 300 iterations
+each, so the tests reach the cases that the fences must forbid. ``lb`` never
+gave ``r1 = 1, r2 = 1``, which RVWMO allows, because the block writes a store
+only after it commits.
+
+``make coverage-lsu`` followed by ``make coverage-report`` measured 761 of 763
+lines (99.7%) and 244 of 245 branches (99.6%) of ``rtl/lsu``, above the 90%
+target, and every cover point of ``dv/lsu/cover_points.txt`` was reached by its
+named test. The lines not hit are in the drain. The engine's suites were not
+run with it, so the report marks the engine as not measured.
+
+What was not run: the suite at other memory ranges than the default
+parameters, and gate-level simulation of the LSU.

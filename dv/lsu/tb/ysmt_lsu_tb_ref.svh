@@ -231,7 +231,6 @@ class tb_ref;
     byte_mask_t mask;
     xlen_t data;
     int last;
-    bit visible;
     int unsigned pass;
     longint id;
 
@@ -254,22 +253,15 @@ class tb_ref;
       return;
     end
 
-    // Candidates for merging: later committed stores of the word up to the first fence
+    // Merge the contiguous run of stores to the word committed before this cycle; any other entry
+    // (a fence, a store to another word, a store committed in this cycle) ends it
     group.push_back(committed[thread][first]);
     for (int i = first + 1; i < committed[thread].size(); i++) begin
       store = committed[thread][i];
-      if (store.is_fence()) break;
-      if (store.performed || store.word() != req.word) continue;
+      if (!store.is_store() || store.word() != req.word || store.commit_cycle >= now || store.performed) break;
       group.push_back(store);
     end
-    last = 0;
-    for (int g = 1; g < group.size(); g++) begin
-      visible = 1'b1;
-      for (int lane = 0; lane < WordBytes; lane++)
-        if (group[g].mask[lane] && (!req.mask[lane] || req.data[8*lane+:8] != group[g].lane_byte(lane)))
-          visible = 1'b0;
-      if (visible) last = g;
-    end
+    last = group.size() - 1;
     mask = '0;
     data = '0;
     for (int g = 0; g <= last; g++) begin
@@ -282,8 +274,8 @@ class tb_ref;
     for (int lane = 0; lane < WordBytes; lane++) if (!mask[lane]) data[8*lane+:8] = req.data[8*lane+:8];
     if (mask != req.mask || data != req.data) begin
       error(now, $sformatf({"write of thread %0d to word %h: mask %b data %h, expected mask %b data %h ",
-                            "from %0d stores starting at %s"}, thread, req.word, req.mask, req.data, mask,
-                           data, last + 1, group[0].name()));
+                            "from the run of %0d stores starting at %s"}, thread, req.word, req.mask, req.data,
+                           mask, data, last + 1, group[0].name()));
       return;
     end
 
@@ -304,10 +296,6 @@ class tb_ref;
         default: ;
       endcase
     end
-    for (int g = last + 1; g < group.size(); g++)
-      if (group[g].commit_cycle < now)
-        error(now, $sformatf("write of thread %0d to word %h leaves out %s, committed before the write",
-                             thread, req.word, group[g].name()));
     if (answer == CacheDone || answer == CacheError) begin
       if (answer == CacheDone) id = cache.write_word(req.word, req.mask, req.data);
       else begin
