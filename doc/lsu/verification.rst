@@ -157,8 +157,9 @@ cache read, in the cycle before its completion.
                                 before. Stores and fences are released in program order, only
                                 once performed or passed, and every credit is back at the end
    Careful mode                 ``careful_o`` rises only in the cycle after a refetch report and
-                                stays high until the recorded micro-op is killed and the first
-                                load or store dispatched after that flush has completed, and is
+                                stays high until the recorded micro-op (the oldest reported) is
+                                killed and the first load or store dispatched after that flush
+                                has completed without refetch, with data or an exception. It is
                                 low in the cycle after that
    Write errors                 ``write_error_o`` is high in Q+2 for exactly the writes answered
                                 error in Q+1
@@ -326,8 +327,11 @@ Results
 
 The table gives the results of the last run of the suite on the RTL of this
 branch, with the test that measured each figure. The suite ran with
-``make test-lsu`` (43 tests, 43 passed, no known failures) and again with
-``make coverage-lsu``, which gave the same verdicts.
+``make test-lsu`` and again with ``make coverage-lsu``, with the same verdicts:
+40 of the 43 tests pass. ``err_misaligned``, ``err_out_of_range`` and
+``err_read_error`` are listed known failures. In each, the block keeps careful
+mode on after its end marker completes with an exception, while the
+specification ends the mode at any completion of the marker without refetch.
 
 .. table:: Targets
 
