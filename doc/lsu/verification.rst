@@ -345,7 +345,7 @@ specification ends the mode at any completion of the marker without refetch.
    Stores drained per cycle, byte stores into   1           1.000 (0.500 writes)        ``l8_drain_subword``
    one word
    Status and hit data, forwarding included     A+2         A+2 for every load of       ``target_hit_forward_latency``
-                                                            every test (677 forwarded   and every test
+                                                            every test (653 forwarded   and every test
                                                             in the target test)
    Load-port slots taken by parked loads        1 in 8      1 in 17.0 (220 of 3,744     ``l7_isolation_parked_loads``
                                                 at most     cycles)
@@ -363,8 +363,8 @@ each, so the tests reach the cases that the fences must forbid. ``lb`` never
 gave ``r1 = 1, r2 = 1``, which RVWMO allows, because the block writes a store
 only after it commits.
 
-``make coverage-lsu`` followed by ``make coverage-report`` measured 761 of 763
-lines (99.7%) and 244 of 245 branches (99.6%) of ``rtl/lsu``, above the 90%
+``make coverage-lsu`` followed by ``make coverage-report`` measured 766 of 768
+lines (99.7%) and 246 of 247 branches (99.6%) of ``rtl/lsu``, above the 90%
 target, and every cover point of ``dv/lsu/cover_points.txt`` was reached by its
 named test. The lines not hit are in the drain. The engine's suites were not
 run with it, so the report marks the engine as not measured.
