@@ -281,8 +281,15 @@ them. The pick of a parked load is combinational, so that a ready load takes
 the first free cycle of the port, and the A stage of a re-executed load begins
 with the pick and the read of its entry. The write is presented in the cycle
 its store becomes ready, so the snoop compare of the 64 load entries follows
-the drain's choice in the same cycle. The synthesis report (``make synth-lsu``)
-gives the slack of both.
+the drain's choice in the same cycle.
+
+``make synth-lsu`` (Yosys and OpenSTA with the ASAP7 slow-corner libraries,
+before placement, with the input and output budgets of
+``syn/lsu/constraints.sdc``) meets 3.125 ns. The worst slack is 97 ps, on the
+write answer into the store entries. Register-to-register paths keep 211 ps,
+the path to ``dc_write_o`` 412 ps and the path from ``dc_read_i`` to the
+completions 150 ps. The netlist has 174,577 cells and 19,976 flops. The block
+has not been placed or routed, so these figures carry no wire delay.
 
 Parked loads and the slot request
 ---------------------------------
