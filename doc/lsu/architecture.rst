@@ -322,11 +322,12 @@ three completion ports.
                         is recorded
    ``CarefulFlushed``   A flush killed the recorded micro-op; waiting for the next
                         load or store of the thread to be dispatched
-   ``CarefulTracking``  Waiting for that load or store to perform
+   ``CarefulTracking``  Waiting for that load or store to complete
    ===================  ============================================================
 
-A completion with refetch moves any state to ``CarefulArmed``. A completion of
-the tracked micro-op without exception or refetch ends the mode, and a flush
-that kills it goes back to ``CarefulFlushed``. A load or store dispatched in
-the cycle of a flush that leaves it alive counts as dispatched after that
-flush.
+A completion with refetch moves any state to ``CarefulArmed``. Any other
+completion of the tracked micro-op, with an exception too, ends the mode, and a
+flush that kills it goes back to ``CarefulFlushed``. A load or store dispatched
+in the cycle of a flush that leaves it alive counts as dispatched after that
+flush. While a thread is careful, its loads wait until every older store has
+been presented and every older load has completed.

@@ -62,7 +62,7 @@ module ysmt_lsu_load_queue
   lq_vec_t [NumThreads-1:0] fill_line_d;
   lq_vec_t [NumThreads-1:0] fill_any_q;
   lq_vec_t [NumThreads-1:0] fill_any_d;
-  lq_point_t [NumThreads-1:0] unperformed;
+  lq_point_t [NumThreads-1:0] incomplete;
   logic settle_q;
   thread_t settle_thread_q;
   lq_entry_t settle_entry_q;
@@ -98,8 +98,8 @@ module ysmt_lsu_load_queue
         hold_careful_o[thread][entry] = careful_i[thread] &&
             ((addrless_i[thread].valid &&
               sq_before(addrless_i[thread].idx, entries_q[thread][entry].sq_idx)) ||
-            (unperformed[thread].valid &&
-             unperformed[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
+            (incomplete[thread].valid &&
+             incomplete[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
       end
     end
   end
@@ -288,16 +288,16 @@ module ysmt_lsu_load_queue
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find each thread's oldest load that has not performed
+  // Find each thread's oldest load that has not completed
   always_comb begin
     lq_vec_t  open;
     lq_pick_t oldest;
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < LqEntries; entry++) begin
-        open[entry] = entries_q[thread][entry].valid && !entries_q[thread][entry].performed;
+        open[entry] = entries_q[thread][entry].valid && entries_q[thread][entry].state != LoadDone;
       end
       oldest = lq_first(open, head_i[thread][LqEntryW-1:0]);
-      unperformed[thread] = '{
+      incomplete[thread] = '{
           valid: oldest.valid,
           idx: {entries_q[thread][oldest.entry].wrap, oldest.entry}
       };

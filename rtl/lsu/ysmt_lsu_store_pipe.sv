@@ -150,7 +150,7 @@ module ysmt_lsu_store_pipe
       };
 
   // Careful mode: record the oldest refetched micro-op of the thread and end the mode once a
-  // flush has killed it and the first load or store dispatched after that flush has performed
+  // flush has killed it and the first load or store dispatched after that flush has completed
   careful_state_e [NumThreads-1:0] careful_q;
   careful_state_e [NumThreads-1:0] careful_d;
   seq_t [NumThreads-1:0] recorded_q;
@@ -187,8 +187,7 @@ module ysmt_lsu_store_pipe
             refetched   = 1'b1;
             refetch_seq = reports[port].seq;
           end
-          if (!reports[port].refetch && !reports[port].exception &&
-              reports[port].seq == recorded_q[thread]) begin
+          if (!reports[port].refetch && reports[port].seq == recorded_q[thread]) begin
             performed = 1'b1;
           end
         end
