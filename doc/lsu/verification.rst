@@ -326,12 +326,11 @@ Results
 -------
 
 The table gives the results of the last run of the suite on the RTL of this
-branch, with the test that measured each figure. The suite ran with
-``make test-lsu`` and again with ``make coverage-lsu``, with the same verdicts:
-40 of the 43 tests pass. ``err_misaligned``, ``err_out_of_range`` and
-``err_read_error`` are listed known failures. In each, the block keeps careful
-mode on after its end marker completes with an exception, while the
-specification ends the mode at any completion of the marker without refetch.
+branch, with the test that measured each figure. ``make test-lsu`` passed all
+43 tests, with no known failures. The figures and the coverage below come from
+the run of ``make coverage-lsu`` just before the last change of the RTL (the end
+of careful mode on an exception), in which 40 tests passed and the three error
+tests that the change fixed were listed known failures.
 
 .. table:: Targets
 
