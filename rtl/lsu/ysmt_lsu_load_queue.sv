@@ -25,8 +25,9 @@ module ysmt_lsu_load_queue
     // Cache events, performed stores and store queue state
     input dc_line_t                      fill_i,
     input dc_line_t                      inval_i,
-    input dc_line_t                      write_line_i,
+    input logic                          write_valid_i,
     input thread_t                       write_thread_i,
+    input word_addr_t                    write_word_i,
     input sq_vec_t      [NumThreads-1:0] performed_i,
     input sq_point_t    [NumThreads-1:0] fence_i,
     input sq_point_t    [NumThreads-1:0] addrless_i,
@@ -61,7 +62,7 @@ module ysmt_lsu_load_queue
   lq_vec_t [NumThreads-1:0] fill_line_d;
   lq_vec_t [NumThreads-1:0] fill_any_q;
   lq_vec_t [NumThreads-1:0] fill_any_d;
-  lq_point_t [NumThreads-1:0] unperformed;
+  lq_point_t [NumThreads-1:0] incomplete;
   logic settle_q;
   thread_t settle_thread_q;
   lq_entry_t settle_entry_q;
@@ -82,8 +83,8 @@ module ysmt_lsu_load_queue
         line = addr_line(entries_q[thread][entry].addr);
         fill_match[thread][entry] = fill_i.valid && line == fill_i.line;
         snoop_match[thread][entry] = (inval_i.valid && line == inval_i.line) ||
-            (write_line_i.valid && write_thread_i != ThreadW'(thread) &&
-             line == write_line_i.line);
+            (write_valid_i && write_thread_i != ThreadW'(thread) &&
+             line == word_line(write_word_i));
       end
     end
   end
@@ -97,8 +98,8 @@ module ysmt_lsu_load_queue
         hold_careful_o[thread][entry] = careful_i[thread] &&
             ((addrless_i[thread].valid &&
               sq_before(addrless_i[thread].idx, entries_q[thread][entry].sq_idx)) ||
-            (unperformed[thread].valid &&
-             unperformed[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
+            (incomplete[thread].valid &&
+             incomplete[thread].idx != {entries_q[thread][entry].wrap, lq_entry_t'(entry)}));
       end
     end
   end
@@ -287,23 +288,24 @@ module ysmt_lsu_load_queue
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find each thread's oldest load that has not performed
+  // Find each thread's oldest load that has not completed
   always_comb begin
     lq_vec_t  open;
     lq_pick_t oldest;
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < LqEntries; entry++) begin
-        open[entry] = entries_q[thread][entry].valid && !entries_q[thread][entry].performed;
+        open[entry] = entries_q[thread][entry].valid && entries_q[thread][entry].state != LoadDone;
       end
       oldest = lq_first(open, head_i[thread][LqEntryW-1:0]);
-      unperformed[thread] = '{
+      incomplete[thread] = '{
           valid: oldest.valid,
           idx: {entries_q[thread][oldest.entry].wrap, oldest.entry}
       };
     end
   end
 
-  // Collect the ready parked loads; a load parked in M is not ready before the cycle after its W
+  // Collect the ready parked loads
+  // A load that parked in M is held back in its W cycle, because it is not ready before W+1.
   lq_vec_t [NumThreads-1:0] ready;
   logic ready_any;
 
