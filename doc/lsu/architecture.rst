@@ -285,10 +285,10 @@ the drain's choice in the same cycle.
 
 ``make synth-lsu`` (Yosys and OpenSTA with the ASAP7 slow-corner libraries,
 before placement, with the input and output budgets of
-``syn/lsu/constraints.sdc``) meets 3.125 ns. The worst slack is 97 ps, on the
-write answer into the store entries. Register-to-register paths keep 211 ps,
-the path to ``dc_write_o`` 412 ps and the path from ``dc_read_i`` to the
-completions 150 ps. The netlist has 174,577 cells and 19,976 flops. The block
+``syn/lsu/constraints.sdc``) meets 3.125 ns. The worst slack is 90 ps, from
+the read data on ``dc_read_i`` to the completions. Register-to-register paths
+keep 327 ps, inputs to registers 105 ps and the path to ``dc_write_o`` 396 ps.
+The netlist has 175,775 cells and 19,976 flops. The block
 has not been placed or routed, so these figures carry no wire delay.
 
 Parked loads and the slot request
