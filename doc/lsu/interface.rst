@@ -134,8 +134,9 @@ Port                Dir  Type                 Cycle        Description
 ==================  ===  ===================  ===========  ===========================================
 
 ``load_status_o``, ``load_cpl_o`` and ``late_cpl_o`` depend on ``dc_read_i``
-of the same cycle. ``store_cpl_o`` and ``dc_write_o`` depend on no input of
-their own cycle.
+of the same cycle. The three completions also depend on ``flush_i`` of the
+same cycle, because a micro-op that a flush kills in its W is not completed.
+``dc_write_o`` depends on no input of its own cycle.
 
 Dispatch
 --------
