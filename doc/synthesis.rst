@@ -58,23 +58,23 @@ longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============  ============  ============  ============
-   Figure                              Run A         Run B         Run C         Run D         Run E         Run F
-   ==================================  ============  ============  ============  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768
-   Register-file macros                23            23            23            23            23            23
-   Flops                               53,447        54,834        54,970        54,970        55,018        55,018
-   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps
-   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0
+   ==================================  ============  ============  ============  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D         Run E         Run F         Run G
+   ==================================  ============  ============  ============  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768       642,358
+   Register-file macros                23            23            23            23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970        55,018        55,018        55,037
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921        82,998
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps        163 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps         -16 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps       1237 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps        653 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps          -16 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0             1
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s
-   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s
-   ==================================  ============  ============  ============  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s       1,768 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s
+   ==================================  ============  ============  ============  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
