@@ -36,6 +36,7 @@ module ysmt_tb_share
 );
 
   localparam int unsigned History = StatusLag + 3;
+  localparam int unsigned CoverLag = 3;
   localparam int unsigned Settle = StatusLag + 4;
   localparam logic [11:0] AddrMode = 12'h008;
   localparam logic [11:0] AddrReplayThreshold = 12'h00C;
@@ -95,7 +96,8 @@ module ysmt_tb_share
   bit                 group_needs              [  NumThreads] [NumResources + 1];
   bit                 deserved_prev            [  NumThreads];
   longint             longest_starve           [  NumThreads];
-  longint             lent_cycles              [  NumThreads];
+  longint             uncovered_cycles         [  NumThreads];
+  bit                 covered_history          [    CoverLag] [    NumResources];
   bit                 throttled                [  NumThreads];
   longint             throttled_cycles         [  NumThreads];
   longint             miss_head_since          [  NumThreads];
@@ -387,6 +389,9 @@ module ysmt_tb_share
   endfunction
 
   function automatic void reset_threads();
+    for (int h = 0; h < CoverLag; h++) begin
+      for (int r = 0; r < NumResources; r++) covered_history[h][r] = 1;
+    end
     for (int t = 0; t < NumThreads; t++) begin
       starved[t] = 0;
       starve_failed[t] = 0;
@@ -559,6 +564,28 @@ module ysmt_tb_share
       end
       reserved = int'(limit(t, r).minimum) - int'(occupancy(t, r));
       if (reserved > 0 && int'(resource_pool(resource_e'(r))) - others < reserved) return r;
+    end
+    return -1;
+  endfunction
+
+  // Note which pools of the engine cover their minimums, from its partition checker
+  // Its MinimumsKept assertion keeps a covered pool covered until a share or mode write or a wake.
+  function automatic void take_coverage();
+    for (int h = CoverLag - 1; h > 0; h--) covered_history[h] = covered_history[h-1];
+    for (int r = 0; r < NumResources; r++) begin
+      covered_history[0][r] =
+          ysmt_tb_top.u_engine.u_rename_dispatch.u_partition.u_props_partition.covered[r];
+    end
+  endfunction
+
+  // Resource the next micro-op needs whose pool did not cover its minimums in one of the last
+  // cycles, or -1
+  function automatic int uncovered_resource(bit needs[NumResources + 1]);
+    for (int r = 0; r < NumResources; r++) begin
+      if (!needs[r]) continue;
+      for (int h = 0; h < CoverLag; h++) begin
+        if (!covered_history[h][r]) return r;
+      end
     end
     return -1;
   endfunction
@@ -745,9 +772,10 @@ module ysmt_tb_share
           deserves = 0;
       end
 
-      // Room lent out while the thread was parked returns as the lenders drain
-      if (deserves && lent_resource(t) >= 0) begin
-        if (fe_accept_i[t] == 0) lent_cycles[t]++;
+      // A pool that does not cover the minimums, after a wake or a share or mode write, recovers
+      // as the threads drain
+      if (deserves && uncovered_resource(needs) >= 0) begin
+        if (fe_accept_i[t] == 0) uncovered_cycles[t]++;
         deserves = 0;
       end
       if (needs[NumResources] &&
@@ -1169,7 +1197,7 @@ module ysmt_tb_share
       longest_aged_limit[t] = 0;
       longest_run_after_write[t] = 0;
       aged_checked[t] = 0;
-      lent_cycles[t] = 0;
+      uncovered_cycles[t] = 0;
       throttled_cycles[t] = 0;
     end
     reset_registers();
@@ -1191,6 +1219,7 @@ module ysmt_tb_share
       check_caps();
       take_serial();
       take_limit_history();
+      take_coverage();
       check_minimums();
       count_double_flush();
       take_accepts();
@@ -1272,9 +1301,9 @@ module ysmt_tb_share
       end
       $display("SHARE thread %0d cycles above its cap in force:%s", t, line);
       $display(
-          "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for lent room, %0d cycles miss-throttled",
+          "SHARE thread %0d: %0d cycles below its minimums and passed over, longest run %0d (bound %0d), %0d cycles lost to a thread with no more in flight, longest wait %0d, %0d cycles waiting for an uncovered pool, %0d cycles miss-throttled",
           t, guard_cycles[t], longest_starve[t], starve_bound, lost_to_fewer[t], longest_wait[t],
-          lent_cycles[t], throttled_cycles[t]);
+          uncovered_cycles[t], throttled_cycles[t]);
       $display(
           "SHARE thread %0d age guard: %0d passes under its ROB minimum checked, longest run %0d (age limit %0d, bound %0d), longest run within 64 cycles after a limit write %0d",
           t, aged_checked[t], longest_aged_run[t], longest_aged_limit[t],
