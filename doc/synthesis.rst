@@ -98,13 +98,19 @@ Each column is one run of ``make synth-engine`` on a different design:
   placement on every path, and its netlist gives the unit budgets of the
   layouts and is the netlist of the gate-level checks.
 
-The age guard that chooses the oldest aged thread came after run F. Its
-engine run was started and then stopped before it finished, to leave memory to
-the layout runs, so no engine run has measured it. In the unit run of
-``ysmt_dispatch`` (``make synth-ysmt_dispatch``, flat 625 ps budgets) the change
-cut the worst slack from 806 ps to 788 ps and the slack of the worst input
-path to the rotating pointer from 920 ps to 788 ps. A loss of that size on the
-34 ps input path of run F would fail 3.125 ns.
+* Run G adds the age guard's choice of the oldest aged thread. It misses
+  3.125 ns by 16 ps on one input path, and its netlist gives the unit budgets
+  of the layouts below.
+
+In run G the worst path runs from ``fe_group_i`` through the thread choice of
+the dispatch unit and the allowances of the partition unit to the rotating
+pointer of the thread choice (``rotate_q``), with -16 ps of slack. It is the
+only failing endpoint. The worst register path, 163 ps, runs from
+``mode_static_q`` of the registers to the same pointer. Before the age guard
+chose the oldest aged thread, run F had 34 ps on this input path, and the unit
+run of ``ysmt_dispatch`` (``make synth-ysmt_dispatch``, flat 625 ps budgets)
+had shown the change cut the slack of its worst input path to the rotating
+pointer from 920 ps to 788 ps.
 
 The thread choice was then changed to take the admitted length of the R1 group
 only as a select. Everything the choice needs of that length is computed for
@@ -130,8 +136,9 @@ the same in every cycle. The table gives the unit runs before and after.
 Every worst input path starts at ``fe_group_i``. After the change the worst
 slack of the unit is on the path from ``fe_group_i`` to ``r1_store_o``, whose
 logic did not change (799 ps before). These are unit runs with flat budgets,
-not the engine run. No engine run has measured either design, so the gain on
-the 34 ps input path of run F is not known. The mapping alone moves such paths
+not the engine run. Run G measured the design before the change, and no
+engine run has measured the design after it, so whether the gain closes the
+16 ps miss of run G is not known. The mapping alone moves such paths
 by tens of picoseconds: dropping the equal-age flops alone, with no other
 change, gave 726 ps to ``rotate_q`` in the same unit run.
 
