@@ -7,10 +7,15 @@ root=$PWD
 unit=${PNR_UNIT:-}
 
 # Name the engine instance whose budgets the unit takes
+# IQ1, MQ, FQ and the FP free list and busy table are further instances of a module, so
+# their names differ from the module's (config.mk sets the module and its parameters).
 case "$unit" in
   ysmt_issue_queue) instance=u_iq0 ;;
+  ysmt_iq1 | ysmt_mq | ysmt_fq) instance=u_${unit#ysmt_} ;;
   ysmt_free_list) instance=u_int_free_list ;;
+  ysmt_fp_free_list) instance=u_fp_free_list ;;
   ysmt_busy_table) instance=u_int_busy_table ;;
+  ysmt_fp_busy_table) instance=u_fp_busy_table ;;
   ysmt_partition | ysmt_rob | ysmt_rob_commit | ysmt_recovery | ysmt_replay | \
     ysmt_checkpoint | ysmt_regs | ysmt_retire | ysmt_issue_stage | ysmt_wakeup | \
     ysmt_dispatch | ysmt_rename | ysmt_map_table)

@@ -4,7 +4,11 @@ PNR_UNIT ?= ysmt_wakeup
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+# Module of each unit name that is a further instance of another unit's module
+PNR_MODULES = ysmt_iq1:ysmt_issue_queue ysmt_mq:ysmt_issue_queue ysmt_fq:ysmt_issue_queue \
+  ysmt_fp_free_list:ysmt_free_list ysmt_fp_busy_table:ysmt_busy_table
+PNR_MODULE = $(or $(patsubst $(PNR_UNIT):%,%,$(filter $(PNR_UNIT):%,$(PNR_MODULES))),$(PNR_UNIT))
+export DESIGN_NAME = $(PNR_MODULE)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Sources and front end
@@ -23,6 +27,26 @@ export VERILOG_DEFINES += -D YSMT_ROB_ROWS=2
 endif
 ifeq ($(PNR_UNIT),ysmt_issue_queue)
 export VERILOG_TOP_PARAMS = Entries 8
+endif
+ifeq ($(PNR_UNIT),ysmt_mq)
+export VERILOG_TOP_PARAMS = Queue ysmt_pkg::QueueMq Entries 16
+endif
+ifeq ($(PNR_UNIT),ysmt_free_list)
+export VERILOG_TOP_PARAMS = NumPregs 128 MappedPerThread 24
+endif
+ifeq ($(PNR_UNIT),ysmt_fp_free_list)
+export VERILOG_TOP_PARAMS = NumPregs 128 RegClass ysmt_pkg::RegFp FirstMapped 0 MappedPerThread 24
+endif
+
+# Parameters of the other instances, at full size
+ifeq ($(PNR_UNIT),ysmt_iq1)
+export VERILOG_TOP_PARAMS = Queue ysmt_pkg::QueueIq1 Entries 24
+endif
+ifeq ($(PNR_UNIT),ysmt_fq)
+export VERILOG_TOP_PARAMS = Queue ysmt_pkg::QueueFq Entries 24
+endif
+ifeq ($(PNR_UNIT),ysmt_fp_busy_table)
+export VERILOG_TOP_PARAMS = NumPregs 192 RegClass ysmt_pkg::RegFp
 endif
 
 # Register-file macros
