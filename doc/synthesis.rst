@@ -712,7 +712,11 @@ buffer, both free lists, IQ0, MQ and the map table are over 40,000 cells. A
 layout of 60,000 cells takes about 18 GB, so these units are laid out with
 fewer entries, under about 25,000 cells, and with the same ports and structure. The
 sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the top parameters
-of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``.
+of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``. IQ1, MQ,
+FQ and the FP free list and busy table are further instances of the issue
+queue, free list and busy table modules. You lay them out as ``ysmt_iq1``,
+``ysmt_mq``, ``ysmt_fq``, ``ysmt_fp_free_list`` and ``ysmt_fp_busy_table``,
+and ``config.mk`` sets the module and its parameters for each.
 
 .. table:: Sizes of the laid-out units
 
@@ -724,7 +728,15 @@ of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``.
                                                          they are flops, not macros
    ``ysmt_issue_queue``      IQ0 with 8 entries of 24,   ``Entries 8``
                              with its select
-   Every other unit          Full size                   None
+   ``ysmt_mq``               MQ with 16 entries of 32    ``Queue ysmt_pkg::QueueMq Entries 16``
+   ``ysmt_free_list``        128 integer registers of    ``NumPregs 128 MappedPerThread 24``.
+                             256, 24 mapped per thread   ``free_o`` is 128 bits wide
+   ``ysmt_fp_free_list``     128 FP registers of 192,    ``NumPregs 128 RegClass ysmt_pkg::RegFp
+                             24 mapped per thread        FirstMapped 0 MappedPerThread 24``.
+                                                         ``free_o`` is 128 bits wide
+   ``ysmt_map_table``        Not set yet                 The map table has no size parameter, and
+                                                         it has not been laid out
+   Every other unit          Full size                   None, or the parameters of its instance
    ========================  ==========================  ==========================================
 
 Pass criteria
