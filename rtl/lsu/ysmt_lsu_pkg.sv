@@ -3,10 +3,22 @@
 package ysmt_lsu_pkg;
 
   // Threads and queues
+`ifdef YSMT_LSU_NUM_THREADS
+  localparam int unsigned NumThreads = `YSMT_LSU_NUM_THREADS;
+`else
   localparam int unsigned NumThreads = 4;
+`endif
   localparam int unsigned ThreadW = $clog2(NumThreads);
+`ifdef YSMT_LSU_LQ_ENTRIES
+  localparam int unsigned LqEntries = `YSMT_LSU_LQ_ENTRIES;
+`else
   localparam int unsigned LqEntries = 16;
+`endif
+`ifdef YSMT_LSU_SQ_ENTRIES
+  localparam int unsigned SqEntries = `YSMT_LSU_SQ_ENTRIES;
+`else
   localparam int unsigned SqEntries = 16;
+`endif
   localparam int unsigned LqEntryW = $clog2(LqEntries);
   localparam int unsigned SqEntryW = $clog2(SqEntries);
   localparam int unsigned LqIdxW = LqEntryW + 1;
