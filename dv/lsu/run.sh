@@ -34,9 +34,9 @@ done
 log "${#selected[@]} tests selected, $jobs jobs, build folder $build"
 
 # Build the testbench once
-sources="$(grep -E '\.sv$' rtl/lsu/ysmt_lsu.f) $(ls dv/lsu/tb/*.sv dv/lsu/tb/*.svh)"
+sources="$(grep -E '\.sv$' rtl/lsu/ysmt_lsu.f) $(ls dv/lsu/tb/*.sv dv/lsu/tb/*.svh) $(cat dv/lsu/props/ysmt_lsu_props.f)"
 build_ok=0
-if [ -x "$binary" ] && [ -z "$(find rtl/lsu/ysmt_lsu.f $sources rtl/ysmt_assert.svh -newer "$binary" 2>&1)" ]; then
+if [ -x "$binary" ] && [ -z "$(find rtl/lsu/ysmt_lsu.f dv/lsu/props/ysmt_lsu_props.f $sources rtl/ysmt_assert.svh -newer "$binary" 2>&1)" ]; then
   log "testbench in $build/obj is up to date"
   build_ok=1
 else
@@ -45,7 +45,7 @@ else
   verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
     --build-jobs "$jobs" --verilate-jobs "$jobs" --top-module ysmt_lsu_tb_top -Mdir "$build/obj" \
     ${YSMT_VERILATOR_ARGS:-} $YSMT_COVERAGE_FLAGS +incdir+rtl +incdir+dv/lsu/tb -f rtl/lsu/ysmt_lsu.f \
-    dv/lsu/tb/ysmt_lsu_tb_pkg.sv dv/lsu/tb/ysmt_lsu_tb_top.sv >"$logs/build.log" 2>&1 && build_ok=1
+    -f dv/lsu/props/ysmt_lsu_props.f dv/lsu/tb/ysmt_lsu_tb_pkg.sv dv/lsu/tb/ysmt_lsu_tb_top.sv >"$logs/build.log" 2>&1 && build_ok=1
   [ $build_ok -eq 1 ] || { rm -f "$binary"; log "ERROR: testbench build failed, see $logs/build.log"; }
   grep -m 10 "%Error" "$logs/build.log" | sed 's/^/[lsu]   /'
 fi

@@ -1,0 +1,23 @@
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+prove: depth 2
+reach: mode cover
+reach: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D YSMT_FORMAL -D YSMT_LSU_NUM_THREADS=4 -D YSMT_LSU_LQ_ENTRIES=4 -D YSMT_LSU_SQ_ENTRIES=4 ysmt_lsu_pkg.sv ysmt_lsu_drain.sv ysmt_lsu_props_drain.sv ysmt_lsu_drain_formal.sv --top ysmt_lsu_drain_formal
+prep -top ysmt_lsu_drain_formal
+
+[files]
+../rtl/lsu/ysmt_lsu_pkg.sv
+../rtl/ysmt_assert.svh
+../rtl/lsu/ysmt_lsu_drain.sv
+../dv/lsu/props/ysmt_lsu_props_drain.sv
+lsu/ysmt_lsu_drain_formal.sv
