@@ -150,7 +150,7 @@ module ysmt_lsu_store_pipe
       };
 
   // Careful mode: record the oldest refetched micro-op of the thread and end the mode once a
-  // flush has killed it and the first load or store dispatched after that flush has completed
+  // flush has killed it and the first load or store dispatched after that flush has performed
   careful_state_e [NumThreads-1:0] careful_q;
   careful_state_e [NumThreads-1:0] careful_d;
   seq_t [NumThreads-1:0] recorded_q;
@@ -187,18 +187,23 @@ module ysmt_lsu_store_pipe
             refetched   = 1'b1;
             refetch_seq = reports[port].seq;
           end
-          if (!reports[port].refetch && reports[port].seq == recorded_q[thread]) begin
+          if (!reports[port].refetch && !reports[port].exception &&
+              reports[port].seq == recorded_q[thread]) begin
             performed = 1'b1;
           end
         end
       end
 
-      // Find the first load or store of a dispatch of the thread
+      // Find the first load or store of a dispatch of the thread that a flush of the same
+      // cycle leaves alive
       dispatched = 1'b0;
       first_seq  = '0;
       for (int slot = DispatchWidth - 1; slot >= 0; slot--) begin
         if (dispatch_i.valid && dispatch_i.thread == ThreadW'(thread) &&
-            dispatch_i.slot[slot].valid && dispatch_i.slot[slot].kind != MemFence) begin
+            dispatch_i.slot[slot].valid && dispatch_i.slot[slot].kind != MemFence &&
+            !flush_kills(
+                flush_i[thread], dispatch_i.slot[slot].seq
+            )) begin
           dispatched = 1'b1;
           first_seq  = dispatch_i.slot[slot].seq;
         end
@@ -210,12 +215,6 @@ module ysmt_lsu_store_pipe
             careful_d[thread] = CarefulFlushed;
           end
         end
-        CarefulFlushed: begin
-          if (dispatched && !flush_i[thread].valid) begin
-            careful_d[thread]  = CarefulTracking;
-            recorded_d[thread] = first_seq;
-          end
-        end
         CarefulTracking: begin
           if (flush_kills(flush_i[thread], recorded_q[thread])) begin
             careful_d[thread] = CarefulFlushed;
@@ -225,6 +224,12 @@ module ysmt_lsu_store_pipe
         end
         default: ;
       endcase
+
+      // Track the first load or store dispatched once the end has started
+      if (careful_d[thread] == CarefulFlushed && dispatched) begin
+        careful_d[thread]  = CarefulTracking;
+        recorded_d[thread] = first_seq;
+      end
 
       // A refetch arms the mode again, keeping the older recorded micro-op
       if (refetched) begin
