@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 2
 reach: mode cover
-reach: depth 24
+reach: depth 20
 
 [engines]
 smtbmc bitwuzla

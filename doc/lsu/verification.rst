@@ -317,3 +317,163 @@ To look into a failure, run the binary with the plusargs of the test and
 pattern (``careful_store``, ``reads_twice``, ``writer``, ``fence_mix``,
 ``partial``, ``stream``, ``seq_sd``, ``subword``, ``miss_loads``,
 ``hit_loads``, ``forward``).
+
+Formal proofs
+-------------
+
+SymbiYosys proves the allocation unit, the drain and the slot request at small
+sizes, and ``make formal`` runs these proofs beside the engine's. Three defines
+of the LSU package reduce the block for them: ``YSMT_LSU_NUM_THREADS``,
+``YSMT_LSU_LQ_ENTRIES`` and ``YSMT_LSU_SQ_ENTRIES``, which default to the
+shipped 4, 16 and 16. The queue sizes must be powers of two. The sequence
+number keeps its 9 bits. You run the LSU proofs alone with::
+
+   bash scripts/formal.sh lsu_alloc lsu_drain lsu_slot_request
+
+Each property is computed in a checker module of ``dv/lsu/props``, in the way
+of the engine's checkers. Built with ``YSMT_FORMAL``, a checker holds an
+immediate assertion, and a harness of ``formal/lsu`` instantiates it. Built
+without it, the checker holds the concurrent twin, and
+``dv/lsu/props/ysmt_lsu_props_bind.sv`` binds it into the block, so
+``make test-lsu`` checks every twin in every test at the full size.
+
+.. table:: LSU proofs
+
+   ==========================  ==============================  ======================
+   Run                         Scope and size                  Mode
+   ==========================  ==============================  ======================
+   ``lsu_alloc:prove``         ``ysmt_lsu_alloc``, 2 threads,  k-induction, depth 3
+                               2 entries per queue
+   ``lsu_alloc:reach``         The same, covers                Cover, depth 12
+   ``lsu_drain:prove``         ``ysmt_lsu_drain``, 4 threads,  k-induction, depth 2
+                               4 store-queue entries
+   ``lsu_drain:reach``         The same, covers                Cover, depth 8
+   ``lsu_slot_request:prove``  ``ysmt_lsu_load_queue``, 2      k-induction, depth 2
+                               threads, 4 entries
+   ``lsu_slot_request:reach``  The same, cover                 Cover, depth 20
+   ==========================  ==============================  ======================
+
+.. table:: LSU properties and their twins
+
+   ==================================================  ========================  =======================
+   Property                                            Checker                   Concurrent twin
+   ==================================================  ========================  =======================
+   Dispatch allocates only free entries                ``ysmt_lsu_props_alloc``  ``AllocIntoFree``
+   Exactly the dispatched slots that no flush of the   ``ysmt_lsu_props_alloc``  ``AllocExact``
+   cycle kills are allocated
+   The valid entries of both queues are exactly the    ``ysmt_lsu_props_alloc``  ``QueueExact``
+   expected ones
+   Exactly the committed loads, the performed stores   ``ysmt_lsu_props_alloc``  ``FreeExact``
+   from the head in order and the killed entries are
+   freed, and exactly the next stores are committed
+   A committed store is freed only by its release      ``ysmt_lsu_props_alloc``  ``CommittedNotKilled``
+   ``release_o`` counts exactly the entries released   ``ysmt_lsu_props_alloc``  ``ReleaseExact``
+   in the previous cycle
+   Heads, commit pointer and tails are the expected    ``ysmt_lsu_props_alloc``  ``PointersExact``
+   ones, and a flush rewinds a tail to its first
+   killed entry
+   A write is presented in exactly the cycles that     ``ysmt_lsu_props_drain``  ``DrainWhenReady``
+   begin with a ready store
+   A write carries the oldest ready store of its       ``ysmt_lsu_props_drain``  ``DrainInOrder``
+   thread and the run of waiting stores to its word
+   that follows it, leaves no older unperformed store
+   to the word behind, takes each byte from the
+   youngest store, and every committed fence passes
+   exactly when its older stores are performed
+   Only a Done or Error answer performs the stores of  ``ysmt_lsu_props_drain``  ``DrainAnswer``
+   a write, and an Error pulses ``write_error_o`` of
+   the thread in the next cycle
+   A thread with a ready store waits at most three     ``ysmt_lsu_props_drain``  ``DrainRoundRobin``
+   cycles (one less than the threads)
+   The stores to one word change state in program      ``ysmt_lsu_props_drain``  ``StoreQueueState``
+   order, and the age and same-word matrices are
+   right (assumed by ``lsu_drain``)
+   At most one ``slot_req_o`` in any eight cycles      ``ysmt_lsu_props_slot``   ``SlotRequestSpaced``
+   ``slot_req_o`` follows the counter rule of the      ``ysmt_lsu_props_slot``   ``SlotRequestExact``
+   interface chapter
+   A ready parked load is picked in every cycle        ``ysmt_lsu_props_slot``   ``ReplayInFreeCycle``
+   without a load on the port
+   ==================================================  ========================  =======================
+
+Allocation
+~~~~~~~~~~
+
+The checker keeps the expected queues from the core-side ports alone: the
+dispatched slots, the commit counts, the flush rule on each entry's sequence
+number and, for stores, the performed vector that the unit receives. The
+harness ``formal/lsu/ysmt_lsu_alloc_formal.sv`` stands in for the rest of the
+block as follows:
+
+* Core: any thread dispatches one to four slots of any kind, numbered in
+  program order with steps of one or two, at the indices of its own tails and
+  only within its credits. It takes its credits back from ``release_o`` one
+  cycle after it sees them, and from the killed entries at a flush. It commits
+  up to four loads and four stores of one thread, and in the cycle of a flush
+  without ``all`` only micro-ops older than the boundary.
+* Flush: any thread in any cycle, with ``all`` or with a boundary at most 127
+  behind the next sequence number. Every uncommitted micro-op stays within 127
+  of that number. With two entries per queue the reachable states stay far
+  below this bound.
+* Queues: each entry is valid from its allocation to its free, and a store is
+  committed from its commit. Any committed store can be performed in any cycle,
+  and it stays performed until its release.
+
+The harness also asserts the invariants that make the induction close: the
+valid entries lie between head and tail, the committed stores come first, the
+core's credit pointers trail the heads by the release of the cycle, and the
+uncommitted entries of each queue are numbered in program order. With four
+entries per queue the same proof passed once in 12 minutes, so the run uses
+two.
+
+Drain
+~~~~~
+
+The harness ``formal/lsu/ysmt_lsu_drain_formal.sv`` drives the drain with a
+store queue state chosen freely in every cycle, so the proof holds for every
+sequence of states that keeps these rules of the queues:
+
+* The valid entries follow the head without a gap, the committed ones first,
+  and a freed entry is cleared. A committed store is addressed and has no
+  exception, and a fence has no address. Only a committed entry leaves
+  ``StoreWait``, and the entries of the write of the last cycle are valid
+  stores in ``StoreSent``.
+* The stores to one word change state in program order, the age matrix gives
+  program order, and the same-word matrix pairs exactly the addressed stores
+  without an exception to one word (the checker's ``StoreQueueState``).
+
+The first group restates invariants of the allocation proof, preconditions of
+the core and assertions of the store queue. The second group is assumed here
+and is checked only by its twin in simulation. The words are limited to four,
+and the cache answers any kind in the cycle after each write.
+
+Slot request
+~~~~~~~~~~~~
+
+The harness ``formal/lsu/ysmt_lsu_slot_formal.sv`` leaves every input of the
+load queue free, so the spacing and the rule of the request hold whatever the
+pipelines and the core do.
+
+Covers
+~~~~~~
+
+The cover tasks give the first step (step 0 is the reset cycle) in which each
+event is reached:
+
+=====================================================  ===========================  ====
+Cover statement                                        Task                         Step
+=====================================================  ===========================  ====
+A flush kills loads and stores of a thread             ``lsu_alloc:reach``          2
+A commit and a flush of one thread in one cycle        ``lsu_alloc:reach``          2
+A dispatch and a flush of one thread in one cycle      ``lsu_alloc:reach``          2
+A store release after the store index wraps            ``lsu_alloc:reach``          8
+A merged write, and a fence pass beside a write        ``lsu_drain:reach``          1
+An Error answer                                        ``lsu_drain:reach``          2
+Thread 0 served after waiting three cycles             ``lsu_drain:reach``          5
+Two slot requests eight cycles apart                   ``lsu_slot_request:reach``   19
+=====================================================  ===========================  ====
+
+Not proved: the store queue and the load queue as a whole, the pipelines, the
+forwarding and ordering checks, the 40-cycle bound of the parked loads, and any
+property at the full size. The full store queue with the allocation unit and
+the drain was tried as one bounded proof, and it had not finished its fourth
+step after five minutes.

@@ -8,7 +8,7 @@ module ysmt_lsu_drain_formal
 
     input store_entry_t  [NumThreads-1:0][SqEntries-1:0] entries_i,
     input sq_vec_t       [NumThreads-1:0][SqEntries-1:0] same_word_i,
-    input sq_point_t     [NumThreads-1:0]                fence_i,
+    input sq_vec_t       [NumThreads-1:0][SqEntries-1:0] older_i,
     input sq_idx_t       [NumThreads-1:0]                head_i,
     input cache_answer_e                                 answer_i
 );
@@ -29,8 +29,7 @@ module ysmt_lsu_drain_formal
       .rst_ni       (rst_ni),
       .entries_i    (entries_i),
       .same_word_i  (same_word_i),
-      .fence_i      (fence_i),
-      .head_i       (head_i),
+      .older_i      (older_i),
       .send_o       (send),
       .answer_o     (answer),
       .answer_kind_o(answer_kind),
@@ -46,6 +45,8 @@ module ysmt_lsu_drain_formal
       .rst_ni         (rst_ni),
       .entries_i      (entries_i),
       .head_i         (head_i),
+      .same_word_i    (same_word_i),
+      .older_i        (older_i),
       .send_i         (send),
       .answer_i       (answer),
       .pass_i         (pass),
@@ -101,11 +102,11 @@ module ysmt_lsu_drain_formal
     end
   end
 
-  // Keep the states of the stores to one word in program order, as the checker asserts them, and
-  // the stores of the last write sent
+  // Keep the states of the stores to one word in program order and the age and same-word matrices
+  // right, as the checker asserts them, and the stores of the last write sent
   always_comb begin
     if (rst_ni) begin
-      assume (u_props_drain.word_states_ok);
+      assume (u_props_drain.queue_state_ok);
       for (int entry = 0; entry < SqEntries; entry++) begin
         if (answer.valid && answer.entries[entry]) begin
           assume (entries_i[answer.thread][entry].valid && !entries_i[answer.thread][entry].fence &&
@@ -115,37 +116,14 @@ module ysmt_lsu_drain_formal
     end
   end
 
-  // Keep what the store queue derives from its entries: wrap bits that follow the head, the oldest
-  // open fence, and the same-word matrix of addressed stores
+  // Keep the answers and entry states to their encodings, and the words to four
   always_comb begin
-    sq_pick_t fence_pick;
-    sq_vec_t  fences;
-    sq_idx_t  index;
     assume (answer_i inside {CacheDone, CacheMiss, CacheBusy, CacheConflict, CacheError});
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int entry = 0; entry < SqEntries; entry++) begin
-        index = {entries_i[thread][entry].wrap, sq_entry_t'(entry)};
-        if (entries_i[thread][entry].valid) begin
-          assume (32'(sq_idx_t'(index - head_i[thread])) < SqEntries);
-        end
         assume (entries_i[thread][entry].state inside
                 {StoreWait, StoreSent, StoreMiss, StoreBusy, StorePerformed});
         assume (entries_i[thread][entry].word[WordAddrW-1:2] == '0);
-        fences[entry] = entries_i[thread][entry].valid && entries_i[thread][entry].fence &&
-            entries_i[thread][entry].state != StorePerformed;
-        for (int other = 0; other < SqEntries; other++) begin
-          assume (same_word_i[thread][entry][other] == (entry != other &&
-                  entries_i[thread][entry].valid && entries_i[thread][entry].addressed &&
-                  !entries_i[thread][entry].faulted && entries_i[thread][other].valid &&
-                  entries_i[thread][other].addressed && !entries_i[thread][other].faulted &&
-                  entries_i[thread][entry].word == entries_i[thread][other].word));
-        end
-      end
-      fence_pick = sq_first(fences, head_i[thread][SqEntryW-1:0]);
-      assume (fence_i[thread].valid == fence_pick.valid);
-      if (fence_pick.valid) begin
-        assume (fence_i[thread].idx ==
-                {entries_i[thread][fence_pick.entry].wrap, fence_pick.entry});
       end
     end
   end

@@ -22,15 +22,18 @@ bind ysmt_lsu_alloc ysmt_lsu_props_alloc u_props_alloc (
     .sq_tail_i      (sq_tail_q)
 );
 
-bind ysmt_lsu_drain ysmt_lsu_props_drain u_props_drain (
+// The drain works from the age matrix, so its checker is bound at the top, where the heads are
+bind ysmt_lsu ysmt_lsu_props_drain u_props_drain (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .entries_i      (entries_i),
-    .head_i         (head_i),
-    .send_i         (send_o),
-    .answer_i       (answer_o),
-    .pass_i         (pass_o),
-    .performed_i    (performed_o),
+    .entries_i      (sq_entries),
+    .head_i         (sq_head),
+    .same_word_i    (same_word),
+    .older_i        (older),
+    .send_i         (drain_send),
+    .answer_i       (drain_answer),
+    .pass_i         (fence_pass),
+    .performed_i    (store_performed),
     .dc_write_i     (dc_write_o),
     .dc_write_resp_i(dc_write_i),
     .write_error_i  (write_error_o)

@@ -9,6 +9,8 @@ module ysmt_lsu_props_drain
     // Store queue state
     input store_entry_t [NumThreads-1:0][SqEntries-1:0] entries_i,
     input sq_idx_t      [NumThreads-1:0]                head_i,
+    input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] same_word_i,
+    input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] older_i,
 
     // Writes, answers and their effect on the entries
     input store_group_t                   send_i,
@@ -28,6 +30,7 @@ module ysmt_lsu_props_drain
   logic [NumThreads-1:0] group_ok;
   logic [NumThreads-1:0] pass_ok;
   logic [NumThreads-1:0] word_order_ok;
+  logic [NumThreads-1:0] age_ok;
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread
     sq_entry_t head;
@@ -67,15 +70,42 @@ module ysmt_lsu_props_drain
       thread_ready[thread] = oldest[thread].valid;
     end
 
-    // Merge: later waiting stores to the word of the oldest ready one, before the next fence
+    // Merge: the run of waiting stores to the word of the oldest ready one that follows it
     always_comb begin
+      sq_vec_t run;
       for (int entry = 0; entry < SqEntries; entry++) begin
-        mergeable[thread][entry] = waiting[entry] &&
-            entries_i[thread][entry].word == entries_i[thread][oldest[thread].entry].word &&
+        run[entry] = waiting[entry] &&
+            entries_i[thread][entry].word == entries_i[thread][oldest[thread].entry].word;
+      end
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        mergeable[thread][entry] = run[entry] &&
             position[entry] >= position[oldest[thread].entry];
         for (int other = 0; other < SqEntries; other++) begin
-          if (open_fence[other] && position[other] < position[entry]) begin
+          if (entries_i[thread][other].valid && !run[other] &&
+              position[other] > position[oldest[thread].entry] &&
+              position[other] < position[entry]) begin
             mergeable[thread][entry] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Expect the age matrix to give program order between valid entries, and the same-word
+    // matrix to pair the addressed stores to one word
+    always_comb begin
+      age_ok[thread] = 1'b1;
+      for (int entry = 0; entry < SqEntries; entry++) begin
+        for (int other = 0; other < SqEntries; other++) begin
+          if (entries_i[thread][entry].valid && entries_i[thread][other].valid &&
+              older_i[thread][entry][other] != (position[other] < position[entry])) begin
+            age_ok[thread] = 1'b0;
+          end
+          if (same_word_i[thread][entry][other] != (entry != other &&
+              entries_i[thread][entry].valid && entries_i[thread][entry].addressed &&
+              !entries_i[thread][entry].faulted && entries_i[thread][other].valid &&
+              entries_i[thread][other].addressed && !entries_i[thread][other].faulted &&
+              entries_i[thread][entry].word == entries_i[thread][other].word)) begin
+            age_ok[thread] = 1'b0;
           end
         end
       end
@@ -122,17 +152,20 @@ module ysmt_lsu_props_drain
       end
     end
 
-    // Pass a fence exactly when it is committed and every older entry is performed
+    // Pass every committed fence exactly when every older store is performed
     always_comb begin
-      sq_pick_t first;
-      sq_vec_t  pending;
+      sq_vec_t passing;
       for (int entry = 0; entry < SqEntries; entry++) begin
-        pending[entry] = entries_i[thread][entry].valid &&
-            entries_i[thread][entry].state != StorePerformed;
+        passing[entry] = open_fence[entry] && entries_i[thread][entry].committed;
+        for (int other = 0; other < SqEntries; other++) begin
+          if (entries_i[thread][other].valid && !entries_i[thread][other].fence &&
+              entries_i[thread][other].state != StorePerformed &&
+              position[other] < position[entry]) begin
+            passing[entry] = 1'b0;
+          end
+        end
       end
-      first = sq_first(pending, head);
-      pass_ok[thread] = pass_i[thread] == ((first.valid && entries_i[thread][first.entry].fence &&
-          entries_i[thread][first.entry].committed) ? sq_vec_t'(1) << first.entry : '0);
+      pass_ok[thread] = pass_i[thread] == passing;
     end
   end
 
@@ -191,10 +224,10 @@ module ysmt_lsu_props_drain
   logic fair;
 
   assign served = dc_write_i.valid == (thread_ready != '0) && send_i.valid == dc_write_i.valid;
-  logic word_states_ok;
+  logic queue_state_ok;
 
   assign sent_ready = group_ok == '1 && content_ok && pass_ok == '1;
-  assign word_states_ok = word_order_ok == '1;
+  assign queue_state_ok = word_order_ok == '1 && age_ok == '1;
 
   // Performed on Done and Error only, and an error pulses the thread's output a cycle later
   always_comb begin
@@ -218,7 +251,7 @@ module ysmt_lsu_props_drain
     if (rst_ni) begin
       assert (served);
       assert (sent_ready);
-      assert (word_states_ok);
+      assert (queue_state_ok);
       assert (answered_ok);
       assert (fair);
     end
@@ -233,9 +266,10 @@ module ysmt_lsu_props_drain
   else $error("[%0t] write of thread %0d entries %b breaks the drain order or merge, pass %b",
               $time, send_i.thread, send_i.entries, pass_i);
 
-  StoreWordStates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_states_ok)
-  else $error("[%0t] a store is sent or performed ahead of an older one to its word", $time);
+  StoreQueueState :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_state_ok)
+  else $error("[%0t] store states out of word order %b, or age or same-word matrix wrong %b",
+              $time, word_order_ok, age_ok);
 
   DrainAnswer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answered_ok)
