@@ -10,17 +10,17 @@ module ysmt_lsu_alloc_formal
     input logic rst_ni,
 
     // Choices of the core
-    input logic                                     dispatch_valid_i,
-    input thread_t                                  dispatch_thread_i,
-    input logic          [DispatchWidth-1:0]        dispatch_slot_i,
-    input mem_kind_e     [DispatchWidth-1:0]        dispatch_kind_i,
-    input logic          [DispatchWidth-1:0]        dispatch_gap_i,
-    input lsu_commit_t                              commit_i,
-    input logic          [   NumThreads-1:0]        flush_valid_i,
-    input logic          [   NumThreads-1:0]        flush_all_i,
-    input logic          [   NumThreads-1:0][6:0]   flush_back_i,
+    input logic                                 dispatch_valid_i,
+    input thread_t                              dispatch_thread_i,
+    input logic        [DispatchWidth-1:0]      dispatch_slot_i,
+    input mem_kind_e   [DispatchWidth-1:0]      dispatch_kind_i,
+    input logic        [DispatchWidth-1:0]      dispatch_gap_i,
+    input lsu_commit_t                          commit_i,
+    input logic        [   NumThreads-1:0]      flush_valid_i,
+    input logic        [   NumThreads-1:0]      flush_all_i,
+    input logic        [   NumThreads-1:0][6:0] flush_back_i,
     // Stores performed by the end of the cycle, as the drain would report them
-    input sq_vec_t       [   NumThreads-1:0]        perform_i
+    input sq_vec_t     [   NumThreads-1:0]      perform_i
 );
 
   // Core ports of the unit
@@ -108,7 +108,7 @@ module ysmt_lsu_alloc_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lq_valid_q <= '0;
-      lq_seq_q <= '0;
+      lq_seq_q   <= '0;
     end else begin
       for (int thread = 0; thread < NumThreads; thread++) begin
         lq_valid_q[thread] <= (lq_valid_q[thread] & ~lq_free[thread]) | lq_alloc[thread];
@@ -350,7 +350,7 @@ module ysmt_lsu_alloc_formal
               (!older_seen || age < older_age) &&
               lq_seq_q[thread][lq_entry] == u_props_alloc.lq_seq_q[thread][lq_entry];
           older_seen = 1'b1;
-          older_age  = age;
+          older_age = age;
         end
       end
       older_seen = 1'b0;
@@ -367,7 +367,7 @@ module ysmt_lsu_alloc_formal
           invariants_ok = invariants_ok && age != '0 && 32'(age) <= AgeMax &&
               (!older_seen || age < older_age);
           older_seen = 1'b1;
-          older_age  = age;
+          older_age = age;
         end
       end
     end

@@ -57,13 +57,13 @@ module ysmt_lsu_props_alloc
   sq_count_t [NumThreads-1:0]                sq_release_d;
 
   // Expected allocations, commits and frees of this cycle
-  lq_vec_t [NumThreads-1:0] lq_alloc;
-  lq_vec_t [NumThreads-1:0] lq_commit;
-  lq_vec_t [NumThreads-1:0] lq_kill;
-  sq_vec_t [NumThreads-1:0] sq_alloc;
-  sq_vec_t [NumThreads-1:0] sq_commit;
-  sq_vec_t [NumThreads-1:0] sq_kill;
-  sq_vec_t [NumThreads-1:0] sq_release;
+  lq_vec_t   [NumThreads-1:0]                lq_alloc;
+  lq_vec_t   [NumThreads-1:0]                lq_commit;
+  lq_vec_t   [NumThreads-1:0]                lq_kill;
+  sq_vec_t   [NumThreads-1:0]                sq_alloc;
+  sq_vec_t   [NumThreads-1:0]                sq_commit;
+  sq_vec_t   [NumThreads-1:0]                sq_kill;
+  sq_vec_t   [NumThreads-1:0]                sq_release;
 
   always_comb begin
     commit_count_t loads;
@@ -102,7 +102,7 @@ module ysmt_lsu_props_alloc
       sq_kill[thread] = '0;
       sq_release[thread] = '0;
       lq_found = 1'b0;
-      lq_next  = lq_tail_q[thread];
+      lq_next = lq_tail_q[thread];
       released_loads = '0;
       for (int position = 0; position < LqEntries; position++) begin
         lq_entry = lq_head_q[thread][LqEntryW-1:0] + lq_entry_t'(position);
@@ -144,8 +144,9 @@ module ysmt_lsu_props_alloc
       sq_alloc[thread] = '0;
       if (dispatch_i.valid && dispatch_i.thread == ThreadW'(thread)) begin
         for (int slot = 0; slot < DispatchWidth; slot++) begin
-          if (dispatch_i.slot[slot].valid &&
-              !flush_kills(flush_i[thread], dispatch_i.slot[slot].seq)) begin
+          if (dispatch_i.slot[slot].valid && !flush_kills(
+                  flush_i[thread], dispatch_i.slot[slot].seq
+              )) begin
             if (dispatch_i.slot[slot].kind == MemLoad) begin
               lq_entry = dispatch_i.slot[slot].lq_idx[LqEntryW-1:0];
               lq_alloc[thread][lq_entry] = 1'b1;
@@ -263,18 +264,34 @@ module ysmt_lsu_props_alloc
 
   AllocExact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_exact)
-  else $error("[%0t] allocation %h/%h, expected %h/%h", $time, lq_alloc_i, sq_alloc_i, lq_alloc,
-              sq_alloc);
+  else
+    $error(
+        "[%0t] allocation %h/%h, expected %h/%h", $time, lq_alloc_i, sq_alloc_i, lq_alloc, sq_alloc
+    );
 
   QueueExact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_exact)
-  else $error("[%0t] valid entries %h/%h, expected %h/%h", $time, lq_valid_i, sq_valid_i,
-              lq_valid_q, sq_valid_q);
+  else
+    $error(
+        "[%0t] valid entries %h/%h, expected %h/%h",
+        $time,
+        lq_valid_i,
+        sq_valid_i,
+        lq_valid_q,
+        sq_valid_q
+    );
 
   FreeExact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_exact)
-  else $error("[%0t] freed %h/%h, expected %h/%h", $time, lq_free_i, sq_free_i,
-              (lq_commit & lq_valid_q) | lq_kill, sq_release | sq_kill);
+  else
+    $error(
+        "[%0t] freed %h/%h, expected %h/%h",
+        $time,
+        lq_free_i,
+        sq_free_i,
+        (lq_commit & lq_valid_q) | lq_kill,
+        sq_release | sq_kill
+    );
 
   CommittedNotKilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed_kept)
@@ -282,8 +299,14 @@ module ysmt_lsu_props_alloc
 
   ReleaseExact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_exact)
-  else $error("[%0t] release %h, expected loads %h stores %h", $time, release_i, lq_release_q,
-              sq_release_q);
+  else
+    $error(
+        "[%0t] release %h, expected loads %h stores %h",
+        $time,
+        release_i,
+        lq_release_q,
+        sq_release_q
+    );
 
   PointersExact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pointers_exact)

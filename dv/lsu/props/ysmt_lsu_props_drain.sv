@@ -13,13 +13,13 @@ module ysmt_lsu_props_drain
     input sq_vec_t      [NumThreads-1:0][SqEntries-1:0] older_i,
 
     // Writes, answers and their effect on the entries
-    input store_group_t                   send_i,
-    input store_group_t                   answer_i,
-    input sq_vec_t       [NumThreads-1:0] pass_i,
-    input sq_vec_t       [NumThreads-1:0] performed_i,
-    input dc_write_req_t                  dc_write_i,
-    input dc_write_resp_t                 dc_write_resp_i,
-    input thread_mask_t                   write_error_i
+    input store_group_t                    send_i,
+    input store_group_t                    answer_i,
+    input sq_vec_t        [NumThreads-1:0] pass_i,
+    input sq_vec_t        [NumThreads-1:0] performed_i,
+    input dc_write_req_t                   dc_write_i,
+    input dc_write_resp_t                  dc_write_resp_i,
+    input thread_mask_t                    write_error_i
 );
 
   // Classify the entries by the rules of the drain
@@ -78,8 +78,7 @@ module ysmt_lsu_props_drain
             entries_i[thread][entry].word == entries_i[thread][oldest[thread].entry].word;
       end
       for (int entry = 0; entry < SqEntries; entry++) begin
-        mergeable[thread][entry] = run[entry] &&
-            position[entry] >= position[oldest[thread].entry];
+        mergeable[thread][entry] = run[entry] && position[entry] >= position[oldest[thread].entry];
         for (int other = 0; other < SqEntries; other++) begin
           if (entries_i[thread][other].valid && !run[other] &&
               position[other] > position[oldest[thread].entry] &&
@@ -263,18 +262,35 @@ module ysmt_lsu_props_drain
 
   DrainInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sent_ready)
-  else $error("[%0t] write of thread %0d entries %b breaks the drain order or merge, pass %b",
-              $time, send_i.thread, send_i.entries, pass_i);
+  else
+    $error(
+        "[%0t] write of thread %0d entries %b breaks the drain order or merge, pass %b",
+        $time,
+        send_i.thread,
+        send_i.entries,
+        pass_i
+    );
 
   StoreQueueState :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_state_ok)
-  else $error("[%0t] store states out of word order %b, or age or same-word matrix wrong %b",
-              $time, word_order_ok, age_ok);
+  else
+    $error(
+        "[%0t] store states out of word order %b, or age or same-word matrix wrong %b",
+        $time,
+        word_order_ok,
+        age_ok
+    );
 
   DrainAnswer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) answered_ok)
-  else $error("[%0t] answer %0d of entries %b gives performed %b", $time, dc_write_resp_i.answer,
-              answer_i.entries, performed_i);
+  else
+    $error(
+        "[%0t] answer %0d of entries %b gives performed %b",
+        $time,
+        dc_write_resp_i.answer,
+        answer_i.entries,
+        performed_i
+    );
 
   DrainRoundRobin :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fair)

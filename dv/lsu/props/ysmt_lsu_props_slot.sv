@@ -15,7 +15,7 @@ module ysmt_lsu_props_slot
 
   // Count the cycles that begin with a ready parked load and find the port taken
   logic [SlotWaitW-1:0] wait_q;
-  logic [SlotWait-2:0] recent_q;
+  logic [ SlotWait-2:0] recent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
