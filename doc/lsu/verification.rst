@@ -401,7 +401,7 @@ Allocation
 
 The checker keeps the expected queues from the core-side ports alone: the
 dispatched slots, the commit counts, the flush rule on each entry's sequence
-number and, for stores, the performed vector that the unit receives. The
+number and, for stores, the entries performed by the end of each cycle. The
 harness ``formal/lsu/ysmt_lsu_alloc_formal.sv`` stands in for the rest of the
 block as follows:
 

@@ -34,7 +34,7 @@ module ysmt_lsu_alloc_formal
   sq_vec_t [NumThreads-1:0] sq_valid_q;
   sq_vec_t [NumThreads-1:0] sq_committed_q;
   seq_t [NumThreads-1:0][SqEntries-1:0] sq_seq_q;
-  sq_vec_t [NumThreads-1:0] sq_performed;
+  sq_vec_t [NumThreads-1:0] performed_q;
 
   lq_vec_t [NumThreads-1:0] lq_alloc;
   load_alloc_t [LqEntries-1:0] lq_alloc_data;
@@ -58,7 +58,8 @@ module ysmt_lsu_alloc_formal
       .lq_seq_i       (lq_seq_q),
       .sq_valid_i     (sq_valid_q),
       .sq_committed_i (sq_committed_q),
-      .sq_performed_i (sq_performed),
+      .sq_performed_i (performed_q),
+      .sq_performing_i(perform_i),
       .sq_seq_i       (sq_seq_q),
       .lq_alloc_o     (lq_alloc),
       .lq_alloc_data_o(lq_alloc_data),
@@ -80,7 +81,7 @@ module ysmt_lsu_alloc_formal
       .release_i      (release_o),
       .lq_valid_i     (lq_valid_q),
       .sq_valid_i     (sq_valid_q),
-      .sq_performed_i (sq_performed),
+      .sq_performed_i (perform_i),
       .lq_alloc_i     (lq_alloc),
       .lq_free_i      (lq_free),
       .sq_alloc_i     (sq_alloc),
@@ -120,10 +121,6 @@ module ysmt_lsu_alloc_formal
       end
     end
   end
-
-  sq_vec_t [NumThreads-1:0] performed_q;
-
-  assign sq_performed = perform_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,7 +9,7 @@ bind ysmt_lsu_alloc ysmt_lsu_props_alloc u_props_alloc (
     .release_i      (release_o),
     .lq_valid_i     (lq_valid_i),
     .sq_valid_i     (sq_valid_i),
-    .sq_performed_i (sq_performed_i),
+    .sq_performed_i (sq_performed_i | sq_performing_i),
     .lq_alloc_i     (lq_alloc_o),
     .lq_free_i      (lq_free_o),
     .sq_alloc_i     (sq_alloc_o),
