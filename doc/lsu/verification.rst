@@ -439,8 +439,9 @@ sequence of states that keeps these rules of the queues:
   ``StoreWait``, and the entries of the write of the last cycle are valid
   stores in ``StoreSent``.
 * The stores to one word change state in program order, the age matrix gives
-  program order, and the same-word matrix pairs exactly the addressed stores
-  without an exception to one word (the checker's ``StoreQueueState``).
+  program order, and between valid entries the same-word matrix pairs exactly
+  the addressed stores without an exception to one word (the checker's
+  ``StoreQueueState``).
 
 The first group restates invariants of the allocation proof, preconditions of
 the core and assertions of the store queue. The second group is assumed here

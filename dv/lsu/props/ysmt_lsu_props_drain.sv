@@ -90,7 +90,7 @@ module ysmt_lsu_props_drain
     end
 
     // Expect the age matrix to give program order between valid entries, and the same-word
-    // matrix to pair the addressed stores to one word
+    // matrix to pair the valid addressed stores to one word
     always_comb begin
       age_ok[thread] = 1'b1;
       for (int entry = 0; entry < SqEntries; entry++) begin
@@ -99,9 +99,9 @@ module ysmt_lsu_props_drain
               older_i[thread][entry][other] != (position[other] < position[entry])) begin
             age_ok[thread] = 1'b0;
           end
-          if (same_word_i[thread][entry][other] != (entry != other &&
-              entries_i[thread][entry].valid && entries_i[thread][entry].addressed &&
-              !entries_i[thread][entry].faulted && entries_i[thread][other].valid &&
+          if (entries_i[thread][entry].valid && entries_i[thread][other].valid &&
+              same_word_i[thread][entry][other] != (entry != other &&
+              entries_i[thread][entry].addressed && !entries_i[thread][entry].faulted &&
               entries_i[thread][other].addressed && !entries_i[thread][other].faulted &&
               entries_i[thread][entry].word == entries_i[thread][other].word)) begin
             age_ok[thread] = 1'b0;
