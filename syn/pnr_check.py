@@ -35,7 +35,7 @@ def main():
     # Take the synthesized cell count
     cells = None
     for line in files["synth"].read_text().splitlines():
-        match = re.match(r"\s*(\d+)\s+[\d.]+\s+cells$", line)
+        match = re.match(r"\s*(\d+)\s+[\d.]+(?:[eE][+-]?\d+)?\s+cells$", line)
         if match:
             cells = int(match.group(1))
             break
