@@ -753,54 +753,66 @@ cells and macros.
 
 .. table:: Results of ``PNR_UNIT=<unit> make pnr``
 
-   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
    Unit                    Size              Cells     Area     WC       WC       BC       BC       DRC    Run time  Budgets   Result
                                                        (um^2)   setup    hold     setup    hold            (min)
                                                                 (ps)     (ps)     (ps)     (ps)
-   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
-   ``ysmt_partition``      Full              19,378                                                                  Run F     Stopped three times in
-                                                                                                                               detailed routing by the kernel
-                                                                                                                               for lack of memory (peak 5.3
-                                                                                                                               GB)
-   ``ysmt_dispatch``       Full              9,334                                                                   Run F     Stopped in detailed routing by
-                                                                                                                               the kernel for lack of memory
-                                                                                                                               (6.1 GB)
-   ``ysmt_rob``            2 rows            19,857                                                                  Run F     Flat budgets: stopped in
-                                                                                                                               detailed routing for lack of
-                                                                                                                               memory (5.4 GB). Run F
-                                                                                                                               budgets: stopped in placement
-                                                                                                                               for time
-   ``ysmt_rob_commit``     Full              2,985     451      389      98       467      38       0      40        Run E     Pass
-   ``ysmt_issue_queue``    IQ0, 8 entries    20,353                                                                  Run F     Stopped in placement for time
-   ``ysmt_recovery``       Full              12,868                                                                  Flat      Flat budgets: stopped in
-                                                                                                                               detailed routing for lack of
-                                                                                                                               memory (4.8 GB)
-   ``ysmt_replay``         Full              5,141     670      357      60       618      25       0      86        Run F     Pass
-   ``ysmt_retire``         Full              5,441                                                                   Run F     Still in detailed routing when
-                                                                                                                               these results were written
-   ``ysmt_checkpoint``     Full, 11 macros   4,047                                                                   Run F     Still in detailed routing when
-                                                                                                                               these results were written
-   ``ysmt_wakeup``         Full              1,736     231      307      59       307      26       0      42        Run F     Pass
-   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==============================
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
+   ``ysmt_partition``      Full              18,909    2,108    14       98       521      47       0      121       Run G     Pass
+   ``ysmt_recovery``       Full              12,868    2,012    409      70       584      6        0      118       Run G     Pass
+   ``ysmt_retire``         Full              5,441     887      817      63       1310     23       0      80        Run G     Pass
+   ``ysmt_checkpoint``     Full, 11 macros   4,047                                                                   Run G     Stopped in the third iteration of
+                                                                                                                               detailed routing (95 violations
+                                                                                                                               left), to leave the machine to a
+                                                                                                                               CI run
+   ``ysmt_rob_commit``     Full              2,985     451      389      98       467      38       0      40        Run E     Pass. Not timed with the run G
+                                                                                                                               budgets, because its layout was
+                                                                                                                               not kept
+   ``ysmt_replay``         Full              5,141     670      357      60       618      25       0      86        Run F     Pass. Not timed with the run G
+                                                                                                                               budgets, because its layout was
+                                                                                                                               not kept
+   ``ysmt_wakeup``         Full              1,736     231      307      59       307      26       0      42        Run F     Pass. Not timed with the run G
+                                                                                                                               budgets, because its layout was
+                                                                                                                               not kept
+   ``ysmt_dispatch``       Full              9,334                                                                   Run F     Stopped in detailed routing for
+                                                                                                                               lack of memory (6.1 GB). Its RTL
+                                                                                                                               changed after run G, so it waits
+                                                                                                                               for an engine run of the new
+                                                                                                                               design
+   ``ysmt_rob``            2 rows            19,857                                                                  Run F     Flat budgets: stopped in detailed
+                                                                                                                               routing for lack of memory. Run F
+                                                                                                                               budgets: stopped in placement for
+                                                                                                                               time. Not laid out with run G
+                                                                                                                               budgets
+   ``ysmt_issue_queue``    IQ0, 8 entries    20,353                                                                  Run F     Stopped in placement for time. Not
+                                                                                                                               laid out with run G budgets
+   ``ysmt_rename``         Full                                                                                                Not laid out
+   ``ysmt_map_table``      Not set                                                                                             Not laid out
+   ``ysmt_busy_table``     Full                                                                                                Not laid out
+   ``ysmt_fp_busy_table``  Full                                                                                                Not laid out
+   ``ysmt_free_list``      128 registers                                                                                       Not laid out
+   ``ysmt_fp_free_list``   128 registers                                                                                       Not laid out
+   ``ysmt_iq1``            Full                                                                                                Not laid out
+   ``ysmt_mq``             16 entries                                                                                          Not laid out
+   ``ysmt_fq``             Full                                                                                                Not laid out
+   ``ysmt_regs``           Full                                                                                                Not laid out
+   ``ysmt_issue_stage``    Full                                                                                                Not laid out
+   ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
-The cell counts come from the synthesis step of the flow
-(``PNR_TARGET=synth PNR_UNIT=<unit> make pnr``), which maps with the flow's own
-ABC script and buffers, so they are higher than those of the engine run. The
-budgets of ``ysmt_rob_commit`` come from engine run E and those of the other
-rows from run F. A passing row has every net routed, no router DRC violation
-and no negative slack at either corner.
+The cell counts come from the synthesis step of the flow, which maps with the
+flow's own ABC script and buffers, so they are higher than those of the engine
+run. A passing row has every net routed, no router DRC violation and no
+negative slack at either corner. The partition unit passes with 14 ps of setup
+slack at WC, on the path through the allowances to the thread choice that
+misses by 16 ps in engine run G.
 
-The runs shared eight cores and 24 GB with an engine synthesis, a CI run and
-other builds. Detailed routing took 2 to 6 GB per unit, more than the cell
-count suggests for units with a large die (``ysmt_dispatch`` at a core use of
-7 %), and the kernel stopped the largest router whenever memory ran out. The
-reorder buffer and IQ0 were stopped by hand to leave memory to the other units.
-The recovery unit was placed and routed with the flat budgets of the flow check
-below, to be timed afterwards with the engine budgets (``PNR_RETIME=1``), and
-was stopped in detailed routing as well. The registers (8,091 cells), the issue
-stage (3,880), rename (28,310) and the busy table (``ysmt_busy_table``) were
-synthesized by the flow (``PNR_TARGET=synth``) but not laid out, and the map
-table, the free lists, IQ1, MQ and FQ were not started.
+The layouts of this table with run G budgets ran two or three at a time with
+two cores each, from a queue, beside builds and simulations of other work at a
+load average of 13 to 31 on eight cores. Detailed routing took 4.3 to 5.4 GB
+per unit. The queue was stopped before its other units started, so that a CI
+run had the machine, and the checkpoint unit was stopped in detailed routing
+for it. The units not laid out are left for later runs, and a layout that
+misses gets its path fixed in the RTL and one more run.
 
 Flow check with flat budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

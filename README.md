@@ -340,11 +340,13 @@ are listed in `dv/tests/known_failures.list` and below.
 
 The load-store unit (`ysmt_lsu`) is a second block, usable alone, that
 executes the loads, stores and fences of the same four-thread RV64 core out of
-order and keeps each thread's accesses within the RVWMO memory model. It is
-under construction: its interface is specified in doc/lsu/interface.rst and
-its plan was reviewed (doc/design_review.rst, Load-store unit), while its RTL,
-testbench and models are in progress. It has no results and is not part of
-release 1.0.
+order and keeps each thread's accesses within the RVWMO memory model. Its RTL
+is in `rtl/lsu` with its own package and file list (`rtl/lsu/ysmt_lsu.f`), its
+testbench in `dv/lsu`, its models in `model/lsu` and its chapters in `doc/lsu`:
+the interface (ports, timing, requests that meet, reset, errors), the
+architecture, memory ordering, the ordering models and verification. Its plan
+was reviewed (doc/design_review.rst, Load-store unit). It is not part of
+release 1.0 of the engine, and it is not laid out yet.
 
 ```
  core: dispatch, commit, flush                        data cache
@@ -357,24 +359,89 @@ release 1.0.
                  committed stores --> drain: cache write --> performed, release
 ```
 
-Planned features:
+### Features on main
 
-- Per-thread load and store queues of 16 entries each, with credits returned
-  to the core in program order, so the block never refuses a dispatch.
+- Per-thread load and store queues of 16 entries each, allocated at the core's
+  indices, with credits returned to the core in program order, so the block
+  never refuses a dispatch. A flush frees a thread's killed entries in one
+  cycle and keeps its committed stores.
 - One load and one store accepted per cycle, with the status and a hit's data
-  two cycles after the load is presented, store-to-load forwarding included.
-- Forwarding from the youngest older store of the thread that covers every
-  byte of the load. Stores of other threads are never forwarded.
+  two cycles after the load is presented (A+2), store-to-load forwarding
+  included.
+- Forwarding from the youngest older unperformed store of the thread that
+  covers every byte of the load. Stores of other threads are never forwarded.
 - Ordering checks for RVWMO: a store that finds a younger load of its thread
   that read a stale value, and a load that finds a younger load of its thread
-  on a line another thread has changed, complete with refetch. Fences are
-  taken as `fence rw,rw`.
+  on a line that another thread or the cache has changed, complete with
+  refetch. Fences are taken as `fence rw,rw`.
 - Careful mode after a refetch, so that a refetched thread always completes
   its program.
 - Parked loads for misses, busy cache, partial overlaps, fences and careful
   mode, executed again in free load cycles, with a slot request that takes at
   most one load cycle in eight.
-- A drain of committed stores, one write per cycle across threads, merging
-  the stores of a thread that fall into one 8-byte word.
+- A drain of committed stores, one write per cycle across threads in
+  round-robin order, merging the contiguous run of a thread's committed
+  stores to one 8-byte word into one write.
 - Precise exceptions for misaligned addresses and addresses outside the
-  memory range, and a per-thread error output for write errors after commit.
+  memory range, load access faults on read errors, and a per-thread error
+  output for write errors after commit.
+- No software-visible registers, so the block has no register header.
+
+### Measured results
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Loads and stores accepted per cycle, all hits | 1 each | 1.000 each | `make test-lsu` (`target_load_store_rate`) |
+| Writes drained per cycle, sequential 8-byte stores | 1 | 1.000 | `make test-lsu` (`l8_drain_sequential`) |
+| Stores drained per cycle, byte stores into one word | 1 | 1.000 (0.5 writes per cycle) | `make test-lsu` (`l8_drain_subword`) |
+| Status and hit or forwarded data | A+2 | A+2 for every load of every test | `make test-lsu` (reference model) |
+| Load-port slots taken by parked loads | at most 1 in 8 | 1 in 17 | `make test-lsu` (`l7_isolation_parked_loads`) |
+| Conflict answers caused for another thread | none | none | `make test-lsu` (`l7_isolation_parked_loads`) |
+| Oldest ready parked load executed again | within 40 cycles | 31 cycles | `make test-lsu` (`target_progress`) |
+| A thread refetched again and again | completes its program | 600 micro-ops with 71 refetches | `make test-lsu` (`target_refetch_progress`) |
+| Litmus tests (MP, SB, LB, CoRR, CoWR, CoWW, 2+2W, with and without fences, 300 iterations each) | no outcome that RVWMO forbids | none; the relaxed outcomes occur without fences | `make test-lsu` |
+| Tests of `dv/lsu/tests.list` | all pass | 43 of 43 | `make test-lsu` |
+| Line and branch coverage of `rtl/lsu` | 90% each | 99.7% of lines (765 of 767), 99.6% of branches (246 of 247), every unit over 97%; 36 of 36 cover points of `dv/lsu/cover_points.txt` reached by their named tests | `make coverage` |
+| Formal proofs of allocation and release, the drain and the slot request (k-induction, reduced sizes, each with a cover run) | pass | 6 of 6 runs pass | `make formal` |
+| Ordering models | pass within five minutes each | protocol model 3,892,200 states in 215 s, pipeline model 458,368 states in 32 s | `make model` |
+| Timing before placement, 3.125 ns, ASAP7 slow corner, 175,775 cells | 0 ps or more | 90 ps (`dc_read_i` to the completions), 327 ps register to register | `make synth-lsu` |
+| Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | MUTANTS_LSU | `make mutants` |
+
+### Known issues
+
+- The LSU is not laid out (`make pnr` can lay out its units with flat
+  budgets, but no run was made), and its netlist has not been simulated at
+  gate level or from unknown values.
+- Its timing margins before placement are thin and carry no wire delay: 90 ps
+  from `dc_read_i` to the completions and 105 ps from `dc_write_i` into the
+  store-queue entries. The pick of a parked load with the read of its entry
+  in A, and the drain's choice with the snoop compare of 64 loads, are one
+  cycle each, as the interface chapter asks.
+- The budgets of `make synth-lsu` (syn/lsu/constraints.sdc) are assumed, not
+  taken from a core that uses the block.
+- The ordering models are cut to run within five minutes (doc/lsu/models.rst):
+  the protocol model runs one or two accesses per thread, one external write
+  and whole-word accesses, without busy, conflict, error, eviction or
+  mispredicts, and the pipeline model runs one thread of up to three
+  micro-ops on one word. The fence passing and back-to-back writes to
+  different words of the RTL are later or wider than the models' and are not
+  model-checked in that form. The directed tests named in the models chapter
+  (`lsu_order_*`) are not built yet.
+- The formal proofs run at reduced sizes (two threads and two entries per
+  queue for allocation, four store-queue entries for the drain) and assume
+  the store queue's age and same-word matrices, which only the simulation
+  twins check. The queues as a whole, the pipelines, forwarding, the ordering
+  checks and the 40-cycle bound are not proved.
+- The 40-cycle progress figure is measured for loads parked on cache misses
+  only, and the slot request is checked for its spacing, not for the exact
+  cycle in which it fires. Parked loads that execute again get no status, so
+  only loads on the port have their status checked exactly. The suite runs
+  the default memory range only.
+- The block asserts the core's guarantees except three: the span of
+  uncommitted sequence numbers under 256, a store committed only after a
+  completion without refetch, and a fence committed no earlier than the cycle
+  after its dispatch.
+- Joined with the engine, the engine would need four changes that the
+  interface chapter states: fences counted in its store index, refetch on its
+  REFILL port, the slot request masking its LD select, and load-queue credits
+  with release counts instead of one store release per cycle.
