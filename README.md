@@ -29,9 +29,12 @@ runs lint, elaboration, coverage of every unit and top-level test, the formal
 proofs and the mutant table (Build and test). The results table gives each
 figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
-figure: three units are laid out and pass, the others are not laid out (Known issues), the gate-level test ran on nine units of the netlist in
-place of their RTL, not on the whole netlist, and the engine's timing has not
-been measured since the age guard began to choose the oldest aged thread. No
+figure: six units are laid out and pass, three of them with the budgets of the
+current engine run (run G), and the others are not laid out yet; the
+gate-level test ran on nine units of an earlier netlist in place of their RTL,
+not on the whole netlist; and engine run G misses 3.125 ns before placement by
+16 ps on one input path, whose logic was changed after it and has been measured
+only in a unit run since (Known issues). No
 known issue is a data corruption or a hang.
 
 ## Features on main
@@ -183,7 +186,8 @@ layout, the replay model, the verification plan and the design review table.
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
-| Worst slack of the whole engine before placement, 640,768 cells (run F, before the age guard chose the oldest aged thread) | 0 ps or more | 34 ps (`fe_group_i` to the thread choice), 119 ps register to register (`MODE` register through the partition to the thread choice), no failing path | `make synth-engine` (run F) |
+| Worst slack of the whole engine before placement, 642,358 cells (run G, the age guard choosing the oldest aged thread) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register (`MODE` register through the partition to the same pointer) | `make synth-engine` (run G) |
+| Layouts of `ysmt_partition` (18,909 cells), `ysmt_recovery` (12,868) and `ysmt_retire` (5,441) at full size with budgets from engine run G | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all three pass: worst setup 14 ps WC (partition), worst hold 6 ps BC (recovery), 0 DRC | `PNR_UNIT=<unit> make pnr` |
 | Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
 | Layout of `ysmt_wakeup` at full size (1,736 cells, 231 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 307 ps WC and 307 ps BC, hold 59 ps WC and 26 ps BC, 0 DRC, 42 min | `PNR_UNIT=ysmt_wakeup make pnr` |
 | Layout of `ysmt_replay` at full size (5,141 cells, 670 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 357 ps WC and 618 ps BC, hold 60 ps WC and 25 ps BC, 0 DRC, 86 min | `PNR_UNIT=ysmt_replay make pnr` |
@@ -197,37 +201,31 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- The design is laid out in part only. Three units pass `make pnr`: `ysmt_wakeup` (1,736
-  cells) and `ysmt_replay` (5,141 cells) with budgets from engine run F, and
-  `ysmt_rob_commit` (2,985 cells) with those of run E. The partition unit and
-  `ysmt_dispatch` were stopped in detailed routing by the kernel for lack of
-  memory (the partition three times, at up to 5.3 GB), the reorder buffer (2
-  rows per bank) once in detailed routing for memory and once in placement for
-  time, IQ0 (8 entries) in placement for time, and the recovery unit, placed
-  with flat budgets, in detailed routing for memory. `ysmt_retire` and
-  `ysmt_checkpoint` were still in detailed routing when these results were
-  written. The registers, the issue stage, rename and the busy table were
-  synthesized by the flow only, and the map table, the free lists, IQ1, MQ and
-  FQ were not started. The runs shared the machine with a CI run and other
-  builds. See doc/synthesis.rst,
-  Layout.
-- Timing at 320 MHz is met by the whole engine before placement only
-  (`make synth-engine`, run F in doc/synthesis.rst): ideal clock, no wires,
-  the slow corner only, hold not checked. Its worst path, 34 ps, runs from
-  `fe_group_i` to the thread choice. The age guard that chooses the oldest
-  aged thread came after run F, and the engine run of it was stopped before
-  it finished, so the engine's timing with it has not been measured. In unit
-  synthesis with flat budgets (`make synth-ysmt_dispatch`) the change cut the
-  slack of the dispatch unit's worst input path to the rotating pointer from
-  920 ps to 788 ps. A loss of that size on run F's 34 ps input path would
-  fail 3.125 ns before placement. The thread choice now takes the admitted
-  length of the R1 group only as a select, which brought that unit path to
-  1156 ps in the same unit run (doc/synthesis.rst). No engine run has
-  measured it.
-- The age guard's choice of the oldest aged thread came after run F, so the
-  unit budgets of the layouts and the netlist of the gate-level checks are
-  those of the guard that chose the first aged thread at the pointer and
-  refused a limit of 2.
+- The design is laid out in part only. Six units pass `make pnr`: the
+  partition unit (18,909 cells, 14 ps of setup slack at WC), `ysmt_recovery`
+  and `ysmt_retire` with budgets from engine run G, `ysmt_wakeup` and
+  `ysmt_replay` with those of run F, and `ysmt_rob_commit` with those of run E.
+  The last three have not been timed with the run G budgets, because their
+  layouts were not kept. `ysmt_checkpoint` was stopped in detailed routing
+  (95 violations left) to leave the machine to a CI run. `ysmt_dispatch`
+  waits for an engine run of its changed thread choice, and the reorder
+  buffer, IQ0, IQ1, MQ, FQ, rename, the map table, both free lists, both busy
+  tables, the registers and the issue stage are not laid out yet. The map
+  table is over 40,000 cells and has no reduced size yet. See
+  doc/synthesis.rst, Layout.
+- Engine run G (`make synth-engine`, doc/synthesis.rst) misses 3.125 ns before
+  placement by 16 ps on one input path, from `fe_group_i` through the thread
+  choice of the dispatch unit and the allowances of the partition unit to the
+  rotating pointer (`rotate_q`). The thread choice was then changed to take
+  the admitted length of the R1 group only as a select, which took that path
+  of the dispatch unit from 788 ps to 1156 ps of slack in its unit run with
+  flat budgets (`make synth-ysmt_dispatch`). No engine run has measured the
+  changed design, so whether the miss is closed is not known. Every figure is
+  before placement: ideal clock, no wires, the slow corner only, hold not
+  checked.
+- The netlist of the gate-level checks is that of run F, from before the age
+  guard chose the oldest aged thread. Run G was not simulated at gate level,
+  because its layouts had the machine.
 - `make gate-sim` has not run on the whole engine netlist. Yosys was stopped
   for lack of memory at 5.7 GB while reading it, and scaled from the commit
   and recovery cluster the engine needs about 14 GB to flatten and at least
