@@ -29,13 +29,13 @@ runs lint, elaboration, coverage of every unit and top-level test, the formal
 proofs and the mutant table (Build and test). The results table gives each
 figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
-figure: six units are laid out and pass, three of them with the budgets of the
-current engine run (run G), and the others are not laid out yet; the
+figure. Six units are laid out and pass, three of them with the budgets of the
+current engine run (run G), and the others are not laid out yet. The
 gate-level test ran on nine units of an earlier netlist in place of their RTL,
-not on the whole netlist; and engine run G misses 3.125 ns before placement by
-16 ps on one input path, whose logic was changed after it and has been measured
-only in a unit run since (Known issues). No
-known issue is a data corruption or a hang.
+not on the whole netlist. Engine run G misses 3.125 ns before placement by
+16 ps on one input path, whose logic was changed after it and has been
+measured only in a unit run since. No known issue is a data corruption or a
+hang.
 
 ## Features on main
 
