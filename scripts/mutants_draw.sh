@@ -21,8 +21,10 @@ undrawn() {
   awk -F'\t' 'FILENAME == ARGV[1] {taken[$1 "\t" $2] = 1; next} !(($1 "\t" $2) in taken)' "$work/drawn.tsv" -
 }
 
-# List every mutable line of the units
+# List every mutable line of the engine's units, and of the load-store unit's
+# when a draw names its files, so that a draw by count takes engine lines only
 mapfile -t files < <(ls rtl/*.sv | grep -v 'rtl/ysmt_pkg\.sv$')
+[ $# -eq 0 ] || mapfile -t -O ${#files[@]} files < <(ls rtl/lsu/*.sv | grep -v 'rtl/lsu/ysmt_lsu_pkg\.sv$')
 perl scripts/mutants_candidates.pl "${files[@]}" >"$work/candidates.tsv"
 echo "mutants_draw: $(cut -f1,2 "$work/candidates.tsv" | sort -u | wc -l) mutable lines in ${#files[@]} units"
 
@@ -109,6 +111,12 @@ while IFS=$'\t' read -r file line kind operator old new; do
     ysmt_issue_queue | ysmt_select | ysmt_wakeup | ysmt_issue_stage | ysmt_schedule | ysmt_replay) test=unit:issue_queue ;;
     ysmt_regs) test=unit:regs ;;
     ysmt_engine) test=top:mt4_random ;;
+    ysmt_lsu_alloc) test=lsu:random_mispredicts ;;
+    ysmt_lsu_load_queue) test=lsu:target_progress ;;
+    ysmt_lsu_store_queue) test=lsu:target_hit_forward_latency ;;
+    ysmt_lsu_load_pipe) test=lsu:err_misaligned ;;
+    ysmt_lsu_store_pipe) test=lsu:l1_careful_load_before_store ;;
+    ysmt_lsu_drain) test=lsu:l8_drain_subword ;;
     *) fail "unknown unit $file" ;;
   esac
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tdrawn\t\n' "$id" "$file" "$line" "$kind" "$old" "$new" "$operator" "$test" >>"$table"
