@@ -32,7 +32,7 @@ failure='^unit: .* FAILED|FAIL |^ *(MISMATCH|ERROR) |^ *[a-z_ ]*:? ?[0-9]+ passe
 
 # Apply one mutant to a copy of the tree and run its test there
 run_mutant() {
-  local id file line old new test dir=$out/${1%%$'\t'*} begin=$SECONDS found indent lint pid status=0 verdict
+  local id file line old new test dir=$out/${1%%$'\t'*} begin=$SECONDS found indent list lint pid status=0 verdict
   IFS=$'\t' read -r id file line _ old new _ test _ <<<"$1"
   rm -rf "$dir"
   mkdir -p "$dir/build/tb"
@@ -51,9 +51,11 @@ run_mutant() {
   indent=$(sed -n "${found}p" "$dir/$file" | sed -E 's/^([[:space:]]*).*/\1/')
   NEW_LINE="$indent$new" LINE_NUMBER=$found perl -i -pe '$_ = "$ENV{NEW_LINE}\n" if $. == $ENV{LINE_NUMBER}' "$dir/$file"
   diff "$file" "$dir/$file" >"$dir.diff" && echo "not run: mutant left the file unchanged" && return
+  list=rtl/ysmt_engine.f
+  [[ $file == rtl/lsu/* ]] && list=rtl/lsu/ysmt_lsu.f
   # shellcheck disable=SC2046
   verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --timing -I"$dir/rtl" --top-module "$(basename "$file" .sv)" \
-    $(grep -v '^+incdir' "$dir/rtl/ysmt_engine.f" | sed "s|^|$dir/|") >"$dir.build.log" 2>&1 &
+    $(grep -v '^+incdir' "$dir/$list" | sed "s|^|$dir/|") >"$dir.build.log" 2>&1 &
   lint=$!
 
   # Stop a unit test at its first failure, because the rest cannot undo it
@@ -90,6 +92,17 @@ run_mutant() {
       *"did not build"* | *missing* | *"no verdict"*) verdict="not run: ${verdict#FAIL }" ;;
       *) verdict="killed: ${verdict#FAIL }" ;;
     esac
+  elif [[ $test == lsu:* ]]; then
+    (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 TEST_TIMEOUT=$limit bash dv/lsu/run.sh "${test#lsu:}") \
+      >"$dir.log" 2>&1
+    verdict=$(cat "$dir/build/lsu/logs/${test#lsu:}.result" 2>/dev/null || echo "FAIL no verdict")
+    case $verdict in
+      PASS*) verdict=survived ;;
+      *"timed out"*) verdict="not run: time-out after $limit s" ;;
+      *"did not build"*) verdict="not run: build error of the testbench, see $dir.log" ;;
+      *missing* | *"no verdict"*) verdict="not run: ${verdict#FAIL }, see $dir.log" ;;
+      *) verdict="killed: ${verdict#FAIL }" ;;
+    esac
   else
     verdict="not run: unknown test $test"
   fi
@@ -115,6 +128,19 @@ if [ ${#tests[@]} -gt 0 ]; then
     exit 1
   fi
   echo "mutants: every unit test passed on the design after $((SECONDS - started)) s"
+fi
+mapfile -t lsu_tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n 's/^lsu://p' | sort -u)
+if [ ${#lsu_tests[@]} -gt 0 ]; then
+  rm -rf "$out/design_lsu"
+  mkdir -p "$out/design_lsu"
+  cp -a rtl dv scripts Makefile "$out/design_lsu/"
+  echo "mutants: running ${#lsu_tests[@]} load-store unit tests on the design"
+  if ! (cd "$out/design_lsu" && YSMT_LSU_BUILD=build/lsu bash dv/lsu/run.sh "${lsu_tests[@]}") >"$out/design_lsu.log" 2>&1; then
+    grep -E 'FAIL|ERROR' "$out/design_lsu.log"
+    echo "mutants: ERROR: the tests above fail on the design, see $out/design_lsu.log"
+    exit 1
+  fi
+  echo "mutants: every load-store unit test passed on the design after $((SECONDS - started)) s"
 fi
 
 # Prove the rows that the table calls equivalent, beside the runs
