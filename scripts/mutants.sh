@@ -93,7 +93,8 @@ run_mutant() {
       *) verdict="killed: ${verdict#FAIL }" ;;
     esac
   elif [[ $test == lsu:* ]]; then
-    (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 TEST_TIMEOUT=$limit bash dv/lsu/run.sh "${test#lsu:}") \
+    (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 YSMT_VERILATOR_ARGS="$lsu_split" TEST_TIMEOUT=$limit \
+      bash dv/lsu/run.sh "${test#lsu:}") \
       >"$dir.log" 2>&1
     verdict=$(cat "$dir/build/lsu/logs/${test#lsu:}.result" 2>/dev/null || echo "FAIL no verdict")
     case $verdict in
@@ -129,13 +130,18 @@ if [ ${#tests[@]} -gt 0 ]; then
   fi
   echo "mutants: every unit test passed on the design after $((SECONDS - started)) s"
 fi
+# Keep the load-store unit model in one C++ file per part whatever the build jobs,
+# because Verilator otherwise joins the files into one per job and a row's
+# single-job build then finds none of them in the cache
+lsu_split="--output-groups 0"
 mapfile -t lsu_tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n 's/^lsu://p' | sort -u)
 if [ ${#lsu_tests[@]} -gt 0 ]; then
   rm -rf "$out/design_lsu"
   mkdir -p "$out/design_lsu"
   cp -a rtl dv scripts Makefile "$out/design_lsu/"
   echo "mutants: running ${#lsu_tests[@]} load-store unit tests on the design"
-  if ! (cd "$out/design_lsu" && YSMT_LSU_BUILD=build/lsu bash dv/lsu/run.sh "${lsu_tests[@]}") >"$out/design_lsu.log" 2>&1; then
+  if ! (cd "$out/design_lsu" && YSMT_LSU_BUILD=build/lsu YSMT_VERILATOR_ARGS="$lsu_split" bash dv/lsu/run.sh "${lsu_tests[@]}") \
+    >"$out/design_lsu.log" 2>&1; then
     grep -E 'FAIL|ERROR' "$out/design_lsu.log"
     echo "mutants: ERROR: the tests above fail on the design, see $out/design_lsu.log"
     exit 1
