@@ -82,6 +82,8 @@ class tb_core;
   int unsigned drain_idle;
   bit          check_drain;
   bit          check_status;
+  bit          check_round_robin;
+  int unsigned writes_passed[NumThreads];
 
   // Events of this cycle for the cover points
   bit ev_forward_hit, ev_park_without_miss, ev_store_refetch, ev_load_refetch, ev_late_refetch;
@@ -117,6 +119,7 @@ class tb_core;
     commit_cut_pct = arg("commit_cut_pct", 10);
     dispatch_min = arg("dispatch_min", 1);
     check_drain = arg("check_drain", 1);
+    check_round_robin = arg("check_round_robin", 0);
     check_status = arg("check_status", 1);
     dispatch_flush_pct = arg("dispatch_flush_pct", 1);
     misalign_pct = arg("misalign_pct", 0);
@@ -861,6 +864,21 @@ class tb_core;
                                        op.prev_fence == null ? "none" : op.prev_fence.released ? "released" :
                                        $sformatf("passed in %0d", ref_model.fence_pass_end(op.prev_fence))));
     end
+    // Count the writes of other threads that go ahead of a thread with a ready store.
+    // One more than the other threads is allowed, because the reference can see a store
+    // ready a cycle before the drain does.
+    if (check_round_robin) begin
+      foreach (writes_passed[t]) begin
+        if (ref_model.thread_ready_store(t, now) == null || write.valid && write.thread == thread_t'(t)) begin
+          writes_passed[t] = 0;
+        end else if (write.valid) begin
+          writes_passed[t]++;
+          if (writes_passed[t] > NumThreads)
+            ref_model.error(now, $sformatf("thread %0d has had a ready store while %0d writes of other threads went first",
+                                           t, writes_passed[t]));
+        end
+      end
+    end
     if (write.valid) begin
       writes_sent++;
       if (now >= window_start && now < window_end) window_writes++;
@@ -947,6 +965,7 @@ class tb_core;
     store_at.delete();
     slot_at.delete();
     last_slot_req = Never;
+    foreach (writes_passed[t]) writes_passed[t] = 0;
     foreach (threads[t]) begin
       thread = threads[t];
       foreach (ref_model.committed[t][i]) ref_model.committed[t][i].released = 1'b1;

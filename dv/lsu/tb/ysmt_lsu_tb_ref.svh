@@ -355,20 +355,28 @@ class tb_ref;
   // First store of any thread that is ready to be sent at the start of cycle now
   function tb_op ready_store(int unsigned now);
     tb_op store;
-    bit blocked;
     foreach (committed[t]) begin
-      foreach (committed[t][i]) begin
-        store = committed[t][i];
-        if (!store.is_store() || store.performed || store.commit_cycle >= now) continue;
-        if (store.last_write == now - 1 || store.wait_fill != 0 || store.ready_from > now) continue;
-        if (!fence_passed_at(store.prev_fence, now)) continue;
-        blocked = 1'b0;
-        for (int j = 0; j < i; j++)
-          if (committed[t][j].is_store() && committed[t][j].word() == store.word() &&
-              !(committed[t][j].performed && committed[t][j].perform_cycle + 1 < now))
-            blocked = 1'b1;
-        if (!blocked) return store;
-      end
+      store = thread_ready_store(t, now);
+      if (store != null) return store;
+    end
+    return null;
+  endfunction
+
+  // First store of one thread that is ready to be sent at the start of cycle now
+  function tb_op thread_ready_store(int unsigned t, int unsigned now);
+    tb_op store;
+    bit blocked;
+    foreach (committed[t][i]) begin
+      store = committed[t][i];
+      if (!store.is_store() || store.performed || store.commit_cycle >= now) continue;
+      if (store.last_write == now - 1 || store.wait_fill != 0 || store.ready_from > now) continue;
+      if (!fence_passed_at(store.prev_fence, now)) continue;
+      blocked = 1'b0;
+      for (int j = 0; j < i; j++)
+        if (committed[t][j].is_store() && committed[t][j].word() == store.word() &&
+            !(committed[t][j].performed && committed[t][j].perform_cycle + 1 < now))
+          blocked = 1'b1;
+      if (!blocked) return store;
     end
     return null;
   endfunction
