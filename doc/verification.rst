@@ -947,7 +947,7 @@ the RTL, each with the test that must catch it. You run every row with::
 
 ``scripts/mutants.sh`` first copies ``rtl``, ``dv`` and ``scripts`` into
 ``build/mutants/design`` and runs there, on the design, every unit test that a
-row names. When one of them fails, no row is run and the target fails, because
+row names, and the load-store unit tests that rows name in a copy of their own. When one of them fails, no row is run and the target fails, because
 a mutant means nothing to a test that fails without it. For each row it then
 copies the tree into ``build/mutants/ID``, replaces the line there and runs the
 row's test in the copy, so the product files are never changed. Beside the
@@ -958,7 +958,8 @@ run fails the target. ``MUTANTS_JOBS`` sets the rows run at a time
 the wall-clock limit of one test in seconds (1800). Named rows can be run
 alone, for example ``bash scripts/mutants.sh m05 m10``.
 
-A row's test is ``unit:NAME`` for the whole unit test or
+A row's test is ``lsu:NAME`` for one test of ``dv/lsu/tests.list``, which
+``dv/lsu/run.sh`` runs, ``unit:NAME`` for the whole unit test or
 ``unit:NAME:PART,PART`` for some of its parts, which ``scripts/unit.sh`` takes
 as its argument ``NAME:PART,PART``. The parts are the configurations of the free-list,
 register and rename cluster tests, the two testbenches of the issue queue test
@@ -1012,6 +1013,10 @@ The runs are now kept short in these ways:
   configuration then runs in 12 s instead of 101 s.
 * Each row builds with one job, and ``MUTANTS_JOBS`` rows run side by side.
 * Each row runs the shortest test that kills it (Test of each row).
+* The load-store unit model of the design run and of the rows is written as one
+  C++ file per part (``--output-groups 0``). Verilator otherwise joins the files
+  into one per build job, and a row's single-job build would then compile the
+  whole model again as one file.
 * The mutated module alone is linted, as the top module, instead of the whole
   engine.
 
@@ -1068,6 +1073,16 @@ draw added one row or more to each unit that had none::
      rtl/ysmt_replay.sv:2 rtl/ysmt_map_table.sv:1 rtl/ysmt_busy_table.sv:1 \
      rtl/ysmt_checkpoint.sv:1 rtl/ysmt_wakeup.sv:1 rtl/ysmt_issue_stage.sv:1
 
+A draw by count takes engine lines only. A draw by files can also name the
+load-store unit files ``rtl/lsu/*.sv`` other than the package. The top
+``ysmt_lsu.sv`` has no line that can be mutated. The load-store unit's share
+was drawn once its tests passed::
+
+   bash scripts/mutants_draw.sh 16 lsu rtl/lsu/ysmt_lsu_alloc.sv:2 \
+     rtl/lsu/ysmt_lsu_load_queue.sv:3 rtl/lsu/ysmt_lsu_store_queue.sv:3 \
+     rtl/lsu/ysmt_lsu_load_pipe.sv:3 rtl/lsu/ysmt_lsu_store_pipe.sv:2 \
+     rtl/lsu/ysmt_lsu_drain.sv:3
+
 A row leaves the table only when its mutant does not build or its line is
 gone.
 
@@ -1084,14 +1099,16 @@ kind        ``control`` or ``data``
 old, new    The line before and after the fault, without its indent
 operator    One of the five operators above
 test        The test that ran, ``unit:NAME`` or ``unit:NAME:PART,PART`` for
-            ``scripts/unit.sh``, ``top:NAME`` for one top-level test
+            ``scripts/unit.sh``, ``top:NAME`` for one top-level test,
+            ``lsu:NAME`` for one load-store unit test
 status      ``drawn``, ``killed``, ``survived``, ``equivalent`` or ``waived``
 reason      Why a row is equivalent or waived, or what its test was before
 ==========  ==================================================================
 
 The runner looks for the old text on its line, or, when the line has moved,
 as the only exact match in the file. A row whose text is gone is reported as
-``line gone``. The mutated module must pass a Verilator lint before the test
+``line gone``. The mutated module must pass a Verilator lint, with the engine's file list or
+with ``rtl/lsu/ysmt_lsu.f`` for a load-store unit file, before the test
 counts. A test that fails, an assertion and the testbench's own cycle watchdog
 count as a kill. A build error and a wall-clock time-out are not a kill, and
 the row is reported as not run with its reason. A unit test is stopped at the
@@ -1103,10 +1120,12 @@ an ``equivalent`` row fails, or when a row could not run. It also stops when mor
 Results
 ~~~~~~~
 
-The table holds 40 rows. The first draw held 30, and the replay and share
+The table holds 56 rows, 40 in the engine and 16 in the load-store unit. The
+first draw held 30, and the replay and share
 changes later rewrote the lines of m11, m21, m22 and m29, so those rows left
-the table as the rules require. The second draw added m31 to m34 and the third
-m35 to m44. In the last run of ``make mutants`` (Run time below) every row ran
+the table as the rules require. The second draw added m31 to m34, the third
+m35 to m44 and the lsu draw m45 to m60 (below). In the last run of
+``make mutants`` (Run time below), before the lsu draw, every row ran
 against the test in its row: 39 rows were killed, m30 survived and was proved
 equivalent in the same run, and none is waived. Row m35 had survived an earlier
 run and was waived until a test was added for it (see below). The ``status``
@@ -1181,6 +1200,24 @@ a group that fits in its thread's tail row needs no free row, and the row check
 covers every group that opens one. ``bash scripts/mutants.sh m35`` kills m35 in
 cycle 104 of the test, and the test passes on the design.
 
+The lsu draw added m45 to m60 when the load-store unit tests first passed: 16
+rows, two in each of the allocation and store pipeline units and three in each
+of the other four, eight of them control and eight data. The table was
+committed before any of them was run. Twelve rows were killed by the test of
+the draw. Rows m48 and m49 start the search for the
+oldest incomplete load and the oldest fence at a wrong head entry, which shows
+only with more than eight entries in flight. Both survived their test of the
+draw and are killed by ``l2_fence_careful_clear_in_m``. Row m58 lets a fence pass
+while older stores are unperformed. It survived ``l8_drain_subword``, which has
+no fence, and is killed by ``litmus_sb_fence``. Row m55 keeps the drain's
+round-robin pointer in place while a thread is served, so one thread's stores
+can hold back those of the others. It survived its test of the draw and six
+tests with several threads, because no test checked the order in which the
+drain serves the threads. The round-robin check and the test
+``l9_drain_round_robin`` were added for it (see the load-store unit
+verification chapter), and kill it in cycle 39. All 16 rows are killed, and
+none is equivalent or waived.
+
 Test of each row
 ~~~~~~~~~~~~~~~~
 
@@ -1198,6 +1235,10 @@ the test that it ran against before.
   Rows m13, m35 and m41 keep the tests that were written for them.
 * An issue queue row runs one of its two testbenches, a register row the full
   configuration and the free-list row the integer configuration.
+* A load-store unit row runs one test of ``dv/lsu/tests.list``. The draw gives
+  each unit a short test of its own feature, and a row that survived it runs
+  the existing test that fails it soonest (m48, m49 and m58). A row killed by
+  the test of the draw was not run against other tests.
 
 Run time
 ~~~~~~~~

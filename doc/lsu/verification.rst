@@ -212,6 +212,8 @@ Every test runs on a fixed seed, listed with its plusargs in
                                      load every cycle
    ``l8_drain_subword``,             L8: drain throughput with byte stores into one word and with
    ``l8_drain_sequential``           sequential 8-byte stores
+   ``l9_drain_round_robin``          Four threads of sequential 8-byte stores with write retries,
+                                     checked for the drain's round-robin order (below)
    ``err_misaligned``                Misaligned loads and stores, trap flushes
    ``err_out_of_range``              Accesses below, above and far above the memory range
    ``err_read_error``                Cache read errors
@@ -315,6 +317,12 @@ To look into a failure, run the binary with the plusargs of the test and
 ``+trace=1``, which prints every transfer at the ports cycle by cycle::
 
    build/lsu/obj/Vysmt_lsu_tb_top +test=x +mode=random +seed=5 +ops=3000 +threads=1 +trace=1
+
+``+check_round_robin=1`` checks the order in which the drain serves the
+threads. A thread whose store the reference finds ready to send must not see
+more than four writes of other threads go first. Round-robin order allows
+three, and one more is allowed because the reference can find a store ready a
+cycle before the drain does.
 
 ``+threads`` is a mask of the threads that run, ``+ops`` the program length
 (``+opsN`` for thread N), and ``+pattern`` or ``+patternN`` a fixed access
