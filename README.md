@@ -148,6 +148,7 @@ written, and the other targets were not timed after the changes.
 | `make mutants` | 8 | 872 s (design run 332 s) | 2,709 s | 13.2, 17.0 | 39 killed, m30 equivalent and proved, none waived |
 | `make mutants` | 2 | not ended after 1,780 s: design run 962 s, then 23 of the 40 rows | not measured | 28.2 at start | the 23 rows run were killed |
 | `make coverage-unit` | 2 | not run | | | |
+| LSU rows of `make mutants` alone (`bash scripts/mutants.sh m45 ... m60`) | 4 | 518 s (design run 16 s, rows 17 s to 234 s) | 1,404 s | 20.7, 13.4 | 16 killed, none waived |
 | `make lint`, `make elab`, `make formal`, `make coverage-top`, `make coverage-report` | 8 and 2 | not timed after these changes | | | |
 
 The CPU times give a lower bound for two cores: `make coverage-unit` and
@@ -178,7 +179,7 @@ layout, the replay model, the verification plan and the design review table.
 | Line and branch coverage of `rtl/`, every unit test and top-level test | 90% of lines and 90% of branches | 99.7% of lines (2,402 of 2,409), 99.5% of branches (2,723 of 2,737), no unit below 90% | `make coverage` |
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | 34 of 35 reached by their named tests; `share_static_aged` is reached only by `age_guard_static_switch_shares`, and its named test `age_guard_static_switch` is a listed known failure | `make coverage` |
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 11 of 12 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the register partition's cover runs (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 4 and is a listed known failure (`NOCOVER`) | `make formal` |
-| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived | `make mutants` |
+| Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 56 rows. Engine, 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived. LSU, 16 rows (m45 to m60): 16 killed, none waived | `make mutants` (the LSU rows with `bash scripts/mutants.sh m45 ... m60`) |
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
@@ -329,5 +330,8 @@ are listed in `dv/tests/known_failures.list` and below.
 - The mutant table's run times were measured on a shared machine, and the
   engine, RAM, rename-cluster and schedule-cluster files have no row
   (`ysmt_commit_recovery` has no line the draw can mutate).
+- The drain's round-robin order is checked only in `l9_drain_round_robin`
+  (`+check_round_robin=1`), and the check allows one write more than
+  round-robin order does.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
   because its models use queues of structs.
