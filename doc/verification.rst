@@ -1218,9 +1218,9 @@ drain serves the threads. The round-robin check and the test
 verification chapter), and kill it in cycle 39. All 16 rows are killed, and
 none is equivalent or waived. The 16 rows alone took 518 s with
 ``YSMT_JOBS=4`` (``bash scripts/mutants.sh m45 ... m60``), under a load
-average of 20.7 at the start and 13.4 at the end. A row whose mutant leaves
-the model's class header unchanged took 17 s to 69 s, and one that changes it
-took up to 234 s, because the whole model is then compiled again with one job.
+average of 20.7 at the start and 13.4 at the end. The rows took 17 s to
+234 s. The longer ones compile most of the model again with one job, as row
+m46 was seen to do, because the compiler cache holds few of its files.
 
 Test of each row
 ~~~~~~~~~~~~~~~~
