@@ -494,12 +494,10 @@ step after five minutes.
 Results
 -------
 
-The table gives the results of the last run of the suite on the RTL of this
-branch, with the test that measured each figure. ``make test-lsu`` passed all
-43 tests, with no known failures. The figures and the coverage below come from
-the run of ``make coverage-lsu`` just before the last change of the RTL (the end
-of careful mode on an exception), in which 40 tests passed and the three error
-tests that the change fixed were listed known failures.
+The table gives the results of the suite on the current RTL, with the test
+that measured each figure. ``make coverage-lsu`` passed all 43 tests of the
+list before ``l9_drain_round_robin`` was added, and ``make test-lsu`` passed
+all 44 after it.
 
 .. table:: Targets
 
@@ -531,11 +529,10 @@ each, so the tests reach the cases that the fences must forbid. ``lb`` never
 gave ``r1 = 1, r2 = 1``, which RVWMO allows, because the block writes a store
 only after it commits.
 
-``make coverage-lsu`` followed by ``make coverage-report`` measured 766 of 768
+``make coverage-lsu`` followed by ``make coverage-report`` measured 765 of 767
 lines (99.7%) and 246 of 247 branches (99.6%) of ``rtl/lsu``, above the 90%
-target, and every cover point of ``dv/lsu/cover_points.txt`` was reached by its
-named test. The lines not hit are in the drain. The engine's suites were not
-run with it, so the report marks the engine as not measured.
+target, and all 36 cover points of ``dv/lsu/cover_points.txt`` were reached by
+their named tests. The lines not hit are in the drain.
 
 What was not run: the suite at other memory ranges than the default
 parameters, and gate-level simulation of the LSU.

@@ -402,12 +402,12 @@ release 1.0 of the engine, and it is not laid out yet.
 | Oldest ready parked load executed again | within 40 cycles | 31 cycles | `make test-lsu` (`target_progress`) |
 | A thread refetched again and again | completes its program | 600 micro-ops with 71 refetches | `make test-lsu` (`target_refetch_progress`) |
 | Litmus tests (MP, SB, LB, CoRR, CoWR, CoWW, 2+2W, with and without fences, 300 iterations each) | no outcome that RVWMO forbids | none; the relaxed outcomes occur without fences | `make test-lsu` |
-| Tests of `dv/lsu/tests.list` | all pass | 43 of 43 | `make test-lsu` |
+| Tests of `dv/lsu/tests.list` | all pass | 44 of 44 | `make test-lsu` |
 | Line and branch coverage of `rtl/lsu` | 90% each | 99.7% of lines (765 of 767), 99.6% of branches (246 of 247), every unit over 97%; 36 of 36 cover points of `dv/lsu/cover_points.txt` reached by their named tests | `make coverage` |
 | Formal proofs of allocation and release, the drain and the slot request (k-induction, reduced sizes, each with a cover run) | pass | 6 of 6 runs pass | `make formal` |
 | Ordering models | pass within five minutes each | protocol model 3,892,200 states in 215 s, pipeline model 458,368 states in 32 s | `make model` |
 | Timing before placement, 3.125 ns, ASAP7 slow corner, 175,775 cells | 0 ps or more | 90 ps (`dc_read_i` to the completions), 327 ps register to register | `make synth-lsu` |
-| Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | MUTANTS_LSU | `make mutants` |
+| Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | 16 rows (m45 to m60, 8 in control logic) across the six LSU units: 16 killed, none waived; m48, m49 and m58 survived their tests of the draw and are killed by other tests, m55 by the new test `l9_drain_round_robin` | `make mutants` |
 
 ### Known issues
 
