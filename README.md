@@ -135,27 +135,29 @@ the unit models are compiled at `-O1`, the rename and issue queue tests stop at
 their first error, the rename tests are shorter, and each mutant row runs the
 test that fails it soonest on a compiler cache that the design run has filled.
 
-The targets below were measured after these changes with the make targets
-themselves, not with `.ci/run`, each on an empty `build` folder and compiler
-cache as in a fresh clone: on eight cores (`YSMT_JOBS=8`) and on two
-(`YSMT_JOBS=2` under `taskset -c 0,1`). Other builds shared the machine, and
-the load average at the start of each run is given.
-Every run below was measured under load, with a load average between 13 and
-30, so none of them is a measure of the aims. The two-core run of
-`make mutants` ran beside the eight-core runs, in a copy of the same tree, and
-the other targets were not timed after the changes.
+The last `.ci/run` from a clean clone with an empty HOME ran on eight cores
+while one other build of three jobs shared the machine, on the tree before the
+16 LSU mutant rows and the test `l9_drain_round_robin` were added. It passed
+in 1,604 s (26.7 minutes) and used 126 minutes of CPU time:
 
-| Target | Cores | Time | CPU time | Load average at start, end | Result |
-|---|---|---|---|---|---|
-| `make coverage-unit` | 8 | 1,114 s | 1,228 s | 20.8, 13.2 | 20 of 20 parts passed |
-| `make mutants` | 8 | 872 s (design run 332 s) | 2,709 s | 13.2, 17.0 | 39 killed, m30 equivalent and proved, none waived |
-| `make mutants` | 2 | 2,312 s (design run 962 s) | 2,709 s | 28.4, 17.4 | 39 killed, m30 equivalent and proved, none waived |
-| `make coverage-unit` | 2 | not run | | | |
-| LSU rows of `make mutants` alone (`bash scripts/mutants.sh m45 ... m60`) | 4 | 518 s (design run 16 s, rows 17 s to 234 s) | 1,404 s | 20.7, 13.4 | 16 killed, none waived |
-| `make lint`, `make elab`, `make formal`, `make coverage-top`, `make coverage-report` | 8 and 2 | not timed after these changes | | | |
+| Target | Time, eight cores | Result |
+|---|---|---|
+| `make lint` | 194 s | clean |
+| `make elab` | 222 s | no problem |
+| `make formal` | 939 s | 19 runs pass, `regs_partition:prove` a listed known failure |
+| `make coverage-top` | 416 s | every test passed but the listed known failures |
+| `make coverage-lsu` | 216 s | 43 of 43 passed |
+| `make coverage-unit` | 909 s | 20 of 20 parts passed |
+| `make mutants` | 673 s | 40 engine rows: 39 killed, m30 equivalent and proved |
+| `make coverage-report` | 4 s | both blocks meet their targets |
+| Whole run | 1,604 s | passed |
 
-The CPU times give a lower bound for two cores: `make coverage-unit` needs at
-least 614 s there.
+The LSU rows alone (`bash scripts/mutants.sh m45 ... m60`) took 518 s with
+four jobs at a load average of 13 to 21 (16 killed, none waived). The run on
+two cores was not measured. Its CPU time gives a lower bound of about 63
+minutes, and `make mutants` alone took 2,312 s on two cores under a load
+average of 17 to 28, so the two-core time is expected near the 75-minute aim
+and inside the 120-minute limit, but that is an estimate, not a measurement.
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -275,17 +277,16 @@ are listed in `dv/tests/known_failures.list` and below.
 - The rename cluster test checks eligibility one way only in its static age
   cases, because a choice reordered by the guard can fill a thread's quarter,
   and the test does not model the allowances.
-- CI time on a quiet machine is not known for this tree. Its make targets
-  were timed under a load average of 13 to 30 from other builds (Build and
-  test), `.ci/run` itself was not run, and `make lint`, `make elab`,
-  `make formal`, `make coverage-top` and `make coverage-report` were not timed
-  after these changes, on either core count.
+- The time of `.ci/run` on two cores has not been measured. On eight cores
+  it passed in 1,604 s before the LSU mutant rows were added, which add about
+  four minutes of row time on eight cores (Build and test).
 - `make coverage-unit` builds its four large testbenches (rename in both
   configurations, issue queue and schedule) with one job each beside the small
   ones, so on eight cores it used 1,228 CPU seconds in 1,114 s, and its end is
   set by those builds.
-- The mutant rows were not moved after the age guard changed the dispatch and
-  partition units, and the runner finds each row by its text.
+- Most engine mutant rows no longer sit on the line number of the table after
+  later changes of their units, and the runner finds each by its text, which
+  is unique in its file.
 - The schedule testbench calls its tasks from many places, so its model is
   45 MB of C++, and a mutant that changes the model's class header (m37, m42,
   m44) compiles it all again, which made those rows the longest (about 190 s
