@@ -219,8 +219,10 @@ named.
    loads committed in the wrong coherence order.
    Test ``lsu_order_snoop_in_m``: the same order with ``dc_write_o`` of
    thread 1 in the younger load's M cycle, then in its W cycle, then one cycle
-   earlier. Expected: refetch on the older load in the first two positions,
-   none in the third (the younger load reads the new data).
+   earlier. Expected: refetch on the older load in the first position only.
+   In the second the older load's read falls in the write's request cycle and
+   returns the data from before the write, like the younger load's, and in
+   the third the younger load reads the new data.
 #. **Fill in the request cycle of a write answered miss** (fills wake a write
    in flight). Pipeline model. Program ``S, L``. The committed store's write is
    requested in cycle 1 while the line is absent, and the fill of the line
