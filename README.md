@@ -429,7 +429,15 @@ release 1.0 of the engine, and it is not laid out yet.
   micro-ops on one word. The fence passing and back-to-back writes to
   different words of the RTL are later or wider than the models' and are not
   model-checked in that form. The directed tests named in the models chapter
-  (`lsu_order_*`) are not built yet.
+  (`lsu_order_*`) are not on main yet: a first version of them did not reach
+  every situation it names, so it was not merged.
+- A check written with those tests, that a load parked on a fence or careful
+  condition that cleared in its M cycle runs again within 40 cycles, fired in
+  several random tests (for example `random_mix`, cycle 238: thread 2's `lhu`
+  with sequence 412, parked in cycle 197). The testbench cannot see whether the
+  load ran again and parked for another reason, and every such test ended with
+  all its micro-ops completed, so it is not a hang in those runs, but the
+  cause has not been looked into.
 - The formal proofs run at reduced sizes (two threads and two entries per
   queue for allocation, four store-queue entries for the drain) and assume
   the store queue's age and same-word matrices, which only the simulation
