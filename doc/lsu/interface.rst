@@ -100,38 +100,44 @@ than a store with ``lq_idx`` b unless ``(b - l) mod 32`` lies between 1 and 16
 Ports
 -----
 
-==================  ===  ===================  ===========  ===========================================
-Port                Dir  Type                 Cycle        Description
-==================  ===  ===================  ===========  ===========================================
-``dispatch_i``      in   ``lsu_dispatch_t``   D            Memory micro-ops of one thread
-``load_i``          in   ``lsu_load_req_t``   A            Load
-``store_i``         in   ``lsu_store_req_t``  A            Store
-``commit_i``        in   ``lsu_commit_t``     C            Loads, stores and fences committed by one
-                                                           thread
-``flush_i[T]``      in   ``lsu_flush_t``      F            Flush of thread T
-``release_o[T]``    out  ``lsu_release_t``    C+1, or the  Entries of thread T freed in the previous
-                                              cycle after  cycle, registered
-                                              a store is
-                                              freed
-``load_status_o``   out  ``lsu_status_t``     W            Status of a load presented on ``load_i``
-``load_cpl_o``      out  ``lsu_cpl_t``        W            Completion of a load presented on
-                                                           ``load_i``
-``late_cpl_o``      out  ``lsu_cpl_t``        W            Completion of a parked load, in the W of
-                                                           its execution from its entry
-``store_cpl_o``     out  ``lsu_cpl_t``        W            Completion of a store
-``slot_req_o``      out  1                    t            The core presents no load in t+2,
-                                                           registered
-``careful_o``       out  ``thread_mask_t``    W+1 on       Bit T: thread T is in careful mode,
-                                              refetch      registered
-``write_error_o``   out  ``thread_mask_t``    Q+2          Bit T: a write of thread T was answered
-                                                           ``CacheError``, registered
-``dc_read_o``       out  ``dc_read_req_t``    M            Cache read of a load, registered
-``dc_read_i``       in   ``dc_read_resp_t``   W            Answer to the read of the previous cycle
-``dc_write_o``      out  ``dc_write_req_t``   Q            Cache write of committed stores
-``dc_write_i``      in   ``dc_write_resp_t``  Q+1          Answer to the write of the previous cycle
-``dc_fill_i``       in   ``dc_line_t``        Any          A line is now present in the cache
-``dc_inval_i``      in   ``dc_line_t``        Any          A line has left the cache
-==================  ===  ===================  ===========  ===========================================
+==================  ===  ===================  ======  ===========  =========================================
+Port                Dir  Type                 Bits    Cycle        Description
+==================  ===  ===================  ======  ===========  =========================================
+``clk_i``           in   ``logic``            1                    Clock
+``rst_ni``          in   ``logic``            1       Any          Asynchronous reset, active low (see
+                                                                   "Reset")
+``dispatch_i``      in   ``lsu_dispatch_t``   91      D            Memory micro-ops of one thread
+``load_i``          in   ``lsu_load_req_t``   136     A            Load
+``store_i``         in   ``lsu_store_req_t``  190     A            Store
+``commit_i``        in   ``lsu_commit_t``     9       C            Loads, stores and fences committed by
+                                                                   one thread
+``flush_i``         in   ``lsu_flush_t``      4 x 11  F            Element T: flush of thread T
+``release_o``       out  ``lsu_release_t``    4 x 10  C+1, or the  Element T: entries of thread T freed in
+                                                      cycle after  the previous cycle, registered
+                                                      a store is
+                                                      freed
+``load_status_o``   out  ``lsu_status_t``     14      W            Status of a load presented on
+                                                                   ``load_i``
+``load_cpl_o``      out  ``lsu_cpl_t``        102     W            Completion of a load presented on
+                                                                   ``load_i``
+``late_cpl_o``      out  ``lsu_cpl_t``        102     W            Completion of a parked load, in the W
+                                                                   of its execution from its entry
+``store_cpl_o``     out  ``lsu_cpl_t``        102     W            Completion of a store
+``slot_req_o``      out  ``logic``            1       t            The core presents no load in t+2,
+                                                                   registered
+``careful_o``       out  ``thread_mask_t``    4       W+1 on       Bit T: thread T is in careful mode,
+                                                      refetch      registered
+``write_error_o``   out  ``thread_mask_t``    4       Q+2          Bit T: a write of thread T was
+                                                                   answered ``CacheError``, registered
+``dc_read_o``       out  ``dc_read_req_t``    61      M            Cache read of a load, registered
+``dc_read_i``       in   ``dc_read_resp_t``   68      W            Answer to the read of the previous
+                                                                   cycle
+``dc_write_o``      out  ``dc_write_req_t``   128     Q            Cache write of committed stores
+``dc_write_i``      in   ``dc_write_resp_t``  4       Q+1          Answer to the write of the previous
+                                                                   cycle
+``dc_fill_i``       in   ``dc_line_t``        51      Any          A line is now present in the cache
+``dc_inval_i``      in   ``dc_line_t``        51      Any          A line has left the cache
+==================  ===  ===================  ======  ===========  =========================================
 
 ``load_status_o``, ``load_cpl_o`` and ``late_cpl_o`` depend on ``dc_read_i``
 of the same cycle. The three completions also depend on ``flush_i`` of the
@@ -157,7 +163,7 @@ Dispatch
    Field       Width           Meaning
    ==========  ==============  ========================================================
    ``valid``   1               The slot carries a micro-op
-   ``kind``    ``mem_kind_e``  ``MemLoad``, ``MemStore`` or ``MemFence``
+   ``kind``    2               ``mem_kind_e``: ``MemLoad``, ``MemStore`` or ``MemFence``
    ``seq``     9               Sequence number
    ``lq_idx``  5               Loads of the thread dispatched before it
    ``sq_idx``  5               Stores and fences of the thread dispatched before it
@@ -172,8 +178,7 @@ holds one credit per entry and dispatches only into free entries (see
 
 A fence is never presented on a port and gets no completion, because the core
 treats it as complete at dispatch. The block follows it from its dispatch and
-its commit alone. Every fence is taken as ``fence rw,rw``, whatever its
-predecessor and successor sets.
+its commit alone (memory ordering chapter, Fences).
 
 Load port
 ---------
@@ -189,7 +194,7 @@ Load port
    ``rob_idx``    8                  Reorder buffer index, echoed in the completion
    ``lq_idx``     5                  Its own load-queue index
    ``sq_idx``     5                  Stores and fences of the thread older than it
-   ``dst_class``  ``reg_class_e``    Destination class (``RegNone`` for x0)
+   ``dst_class``  2                  ``reg_class_e``: destination class (``RegNone`` for x0)
    ``dst``        8                  Destination physical register
    ``insn``       32                 Instruction word
    ``base``       64                 Value of the base register
@@ -214,8 +219,7 @@ Instruction    funct3   Size    Result on ``data``
 =============  =======  ======  ===================================================
 
 ``FLW`` and ``FLD`` have the LOAD-FP opcode (0000111), the others the LOAD
-opcode (0000011). A load is presented once, and again only after a
-``LoadConflict`` status. Each cycle of its pipeline:
+opcode (0000011). Each cycle of its pipeline:
 
 .. table:: Load pipeline
 
@@ -246,7 +250,7 @@ are decided in M, on the state at the start of M.
    4    An older fence of the thread has not passed                  ``LoadMiss``        None, parked (fence)
    5    The thread is careful, and an older store of the thread      ``LoadMiss``        None, parked (careful)
         has not been presented or an older load of the thread has
-        not performed (memory ordering chapter, Careful mode)
+        not completed (memory ordering chapter, Careful mode)
    6    The youngest overlapping older store covers part of the      ``LoadMiss``        None, parked (overlap)
         load's bytes
    7    The youngest overlapping older store covers every byte of    ``LoadHit``         Data of the store
@@ -258,26 +262,26 @@ are decided in M, on the state at the start of M.
    12   ``dc_read_i`` answers ``CacheConflict``                      ``LoadConflict``    None, nothing kept
    ===  ===========================================================  ==================  =========================
 
-A load that faults in A (rows 2 and 3) makes no cache access and takes part in
-no search. The read of a load that parks in M (rows 4 to 6) or that forwards
-(row 7) is still presented, and its answer is ignored. After ``LoadConflict``
-the load's entry stays allocated and the core presents the load again.
+A load that faults in A (rows 2 and 3) makes no cache access (see "Errors").
+The read of a load that parks in M (rows 4 to 6) or that forwards (row 7) is
+still presented, and its answer is ignored. After ``LoadConflict`` the load's
+entry stays allocated and the core presents the load again.
 
 Store search and refetch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The stores a load searches in M, and the cycle in which a store stops being a
-source, are given in the memory ordering chapter (Forwarding). A store with an
-exception holds no address and is never searched. The forwarded bytes are
-those of the store's ``data`` in their lane position. The load's bytes are then
-shifted down by the address offset within the word and extended as the
-instruction table gives.
+source, are given in the memory ordering chapter (Forwarding). The forwarded
+bytes are those of the store's ``data`` in their lane position. The load's
+bytes are then shifted down by the address offset within the word and extended
+as the instruction table gives.
 
 A load that returns data (rows 7 and 8) completes with ``refetch`` when its
 load-queue search in M finds a younger load of its thread on the same line
 with a changed mark (memory ordering chapter, Changed marks and the refetch of
-the older load). A load that faults (rows 2, 3 and 9) never holds a reading,
-performed or changed mark.
+the older load). A load that faults never holds a performed mark. One that
+faults in A never holds a reading mark either, and one answered
+``CacheError`` holds it only in its W, as a load answered ``CacheMiss`` does.
 
 Store port
 ----------
@@ -301,7 +305,7 @@ Store port
 The address is ``base`` plus the sign-extended immediate in ``insn`` bits 31:25
 and 11:7, and the size comes from ``insn`` bits 13:12 (``SB``, ``SH``, ``SW``,
 ``SD``, ``FSW`` and ``FSD``). The low bytes of ``data`` are stored, so ``FSW``
-stores bits 31:0. Every store is presented exactly once.
+stores bits 31:0.
 
 .. table:: Store pipeline
 
@@ -315,15 +319,10 @@ stores bits 31:0. Every store is presented exactly once.
    W      ``store_cpl_o`` presents the completion
    =====  =========================================================================
 
-A store whose address is not a multiple of its size completes with cause 6,
-and one whose address (the 64-bit sum) lies outside [``MemBase``,
-``MemLimit``) with cause 7, the misaligned cause first. It takes part in no
-search, and its entry is never sent to the cache. The core's trap flush later
-kills it.
-
 In M a store without an exception searches the younger loads of its thread,
 and its completion carries ``refetch`` when it finds one that read a stale
-value (memory ordering chapter, Store search).
+value (memory ordering chapter, Store search). A store that faults in A
+completes with its exception (see "Errors").
 
 Load status
 -----------
@@ -336,7 +335,7 @@ Load status
    ``valid``   1                  A status this cycle
    ``thread``  2                  Thread of the load
    ``seq``     9                  Sequence number of the load
-   ``status``  ``load_status_e``  ``LoadHit``, ``LoadMiss`` or ``LoadConflict``
+   ``status``  2                  ``load_status_e``: ``LoadHit``, ``LoadMiss`` or ``LoadConflict``
    ==========  =================  ============================================================
 
 Every load presented on ``load_i`` gets exactly one status, in its W, also
@@ -370,7 +369,8 @@ Completions
    ``exception``  1                The micro-op raised an exception
    ``cause``      6                Exception code when ``exception`` is set, else 0
    ``refetch``    1                Run the micro-op again from its own pc
-   ``dst_class``  ``reg_class_e``  As presented for a load, ``RegNone`` for a store
+   ``dst_class``  2                ``reg_class_e``: as presented for a load, ``RegNone``
+                                   for a store
    ``dst``        8                As presented for a load, 0 for a store
    ``data``       64               The result of a load, 0 for a store and for a
                                    load with an exception
@@ -411,8 +411,8 @@ reason has cleared:
    =====================  =====================================================================
 
 A reason can clear while the load is still in M or W, as the memory ordering
-chapter gives for each case (table "Events that meet on one entry"). The load
-is then ready from W+1.
+chapter gives for each case (table "Events that meet on one entry or line").
+The load is then ready from W+1.
 
 In every cycle in which no load is presented on ``load_i``, one ready parked
 load enters A, when one is ready. Threads take turns by a rotating pointer that
@@ -453,7 +453,7 @@ Commit
 
 One thread commits per cycle. Committed loads are released at the end of C.
 Committed stores and fences stay in the store queue until they are performed
-(see "Data cache side"). A committed store or fence is never killed.
+(see "Drain"). A committed store or fence is never killed.
 
 Flush
 -----
@@ -478,13 +478,14 @@ block:
   ``lq_idx`` of the first killed load and the next store or fence the
   ``sq_idx`` of the first killed store or fence,
 * drops T's killed loads and stores in A, M and W and every parked load it
-  kills,
+  kills (the read of a load killed in A or M may still be presented, and its
+  answer is ignored),
 * reports nothing for a killed micro-op from F on, except the status of a load
   presented on the port.
 
-Flushes of different threads are independent. Killed entries are never counted
-on ``release_o``, because the core takes their credits back when it rewinds
-its own indices.
+Each thread has its own element of ``flush_i``, so a thread is flushed at most
+once per cycle. Killed entries are never counted on ``release_o``, because the
+core takes their credits back when it rewinds its own indices.
 
 Release and credits
 -------------------
@@ -510,10 +511,9 @@ A load is freed at the end of its C, so ``release_o[T].loads`` in C+1 equals
 the ``loads`` committed by T in C. A store-queue entry is freed at the end of
 the first cycle at whose end it is performed and every older entry of its
 thread is free. Entries are therefore freed in program order, and several can
-be freed in one cycle, for example when one write performs several stores. A
-store is performed at the end of the cycle in which its write is answered
-``CacheDone`` or ``CacheError``. A fence is performed when it passes (see
-"Drain").
+be freed in one cycle, for example when one write performs several stores.
+Stores are performed by the answer to their write, and a fence when it passes
+(see "Drain").
 
 Careful mode
 ------------
@@ -528,13 +528,6 @@ ending. It rises in the cycle after the W of the completion that reports the
 refetch, and falls in the cycle after the mode ends. Row 5 of the outcome
 table reads ``careful_o`` of the load's M cycle.
 
-Write error
------------
-
-``write_error_o[T]`` is high in Q+2 for every write of thread T answered
-``CacheError`` in Q+1. The stores of the write are dropped and count as
-performed (see "Errors").
-
 Data cache side
 ---------------
 
@@ -546,7 +539,7 @@ Data cache side
    ``valid``   1           A read request this cycle
    ``thread``  2           Thread of the load
    ``addr``    56          Byte address of the load
-   ``size``    ``size_e``  Log2 of the access size in bytes
+   ``size``    2           ``size_e``: log2 of the access size in bytes
    ==========  ==========  ==============================================================
 
 .. table:: ``dc_read_resp_t``
@@ -555,8 +548,9 @@ Data cache side
    Field       Width                 Meaning
    ==========  ====================  ====================================================
    ``valid``   1                     The answer to the read of the previous cycle
-   ``answer``  ``cache_answer_e``    ``CacheDone`` (a hit), ``CacheMiss``, ``CacheBusy``,
-                                     ``CacheConflict`` or ``CacheError``
+   ``answer``  3                     ``cache_answer_e``: ``CacheDone`` (a hit),
+                                     ``CacheMiss``, ``CacheBusy``, ``CacheConflict`` or
+                                     ``CacheError``
    ``data``    64                    With ``CacheDone``: the aligned 8-byte word that
                                      holds the load's bytes
    ==========  ====================  ====================================================
@@ -579,8 +573,8 @@ Data cache side
    Field       Width                 Meaning
    ==========  ====================  ====================================================
    ``valid``   1                     The answer to the write of the previous cycle
-   ``answer``  ``cache_answer_e``    ``CacheDone``, ``CacheMiss``, ``CacheBusy``,
-                                     ``CacheConflict`` or ``CacheError``
+   ``answer``  3                     ``cache_answer_e``: ``CacheDone``, ``CacheMiss``,
+                                     ``CacheBusy``, ``CacheConflict`` or ``CacheError``
    ==========  ====================  ====================================================
 
 .. table:: ``dc_line_t`` (``dc_fill_i`` and ``dc_inval_i``)
@@ -604,15 +598,14 @@ The cache must behave as follows, and the block relies on every point.
   request, and presents no answer otherwise.
 * It holds one copy of memory for all threads. A write answered ``CacheDone``
   changes memory at the end of its request cycle. A read returns memory as it
-  was at the start of its request cycle. A read and a write to the same line in
-  the same cycle therefore return the data from before the write, and a read in
-  a later cycle than a write answered ``CacheDone`` returns the written data.
+  was at the start of its request cycle. A read in the cycle of a write to the
+  same line therefore returns the data from before the write, and a read in a
+  later cycle than a write answered ``CacheDone`` returns the written data.
 * A write answered ``CacheMiss``, ``CacheBusy``, ``CacheConflict`` or
   ``CacheError`` has not changed memory.
 * Every ``CacheMiss`` answer, to a read or a write, is followed by a fill of
   the same line, and every ``CacheBusy`` answer by a fill of any line, in the
-  cycle of the request or later. The block counts a fill in the request cycle
-  as well, so the fill can come before the answer.
+  cycle of the request or later, so the fill can come before the answer.
 * Data written by another agent reaches a line only after an invalidation of
   that line. A read in the cycle of the invalidation or earlier returns the
   data from before.
@@ -645,8 +638,8 @@ The answer in Q+1 applies to every store of the write:
 Answer               Outcome
 ===================  =============================================================================
 ``CacheDone``        The stores are performed at the end of Q+1. Memory changed at the end of Q
-``CacheError``       The stores are dropped and performed at the end of Q+1, and
-                     ``write_error_o[T]`` is high in Q+2
+``CacheError``       The stores are performed at the end of Q+1 without changing memory (see
+                     "Errors")
 ``CacheMiss``        The stores wait for a fill of the line in Q or later, and are ready from the
                      cycle after it, Q+2 at the earliest
 ``CacheBusy``        The stores wait for a fill of any line in Q or later, as for a miss
@@ -665,29 +658,30 @@ When requests meet
 ------------------
 
 The meetings of a load, a store, a snoop, a fill and a cache answer on one
-entry or line in the same or adjacent cycles are decided by the models and
-given in the memory ordering chapter, in the table "Events that meet on one
-entry". The table below gives the other meetings.
+load entry or line in the same or adjacent cycles are given in the memory
+ordering chapter, in the table "Events that meet on one entry or line". The
+table below gives the other meetings.
 
 .. table:: Outcome of other requests on one entry, line or port
 
    =============================================  =============================================================
    Requests                                       Outcome
    =============================================  =============================================================
-   A write of the load's own thread answered      As for ``CacheDone`` in the memory ordering chapter. The store
-   ``CacheError`` in the load's M                 is performed only at the end of that cycle, so the load still
-                                                  forwards from it (or parks on it)
    A fill and an invalidation of one line in one  Both apply. The fill wakes, and the invalidation marks
    cycle
    A flush and a dispatch of the same thread in   The flush applies to the dispatched slots too. A slot it kills
    one cycle                                      is not allocated, and the tails end at the first killed slot
    A flush and a commit of the same thread in     The commit applies first, so the micro-ops it commits
-   one cycle                                      survive a flush with ``all`` set. With ``all`` low the core
-                                                  commits only micro-ops older than the boundary
-   A flush and a drain answer of the same thread  Independent. Committed stores and fences are never killed
-   in one cycle
-   A flush and a load executing again from its    The load is dropped in A, M or W and never completes. Its read
-   entry                                          may still be presented, and the cycle of A is lost
+   one cycle                                      survive a flush with ``all`` set
+   A flush and a drain answer of the same thread  Independent, because committed stores and fences are never
+   in one cycle                                   killed
+   A flush and a load executing again from its    The load is dropped in A, M or W and never completes, and the
+   entry                                          cycle of A is lost
+   A flush and a store search or line search in   The order is free. The search may still count the killed load,
+   one cycle that finds a load the flush kills    and the micro-op that made it then completes with ``refetch``,
+                                                  which costs time and is never wrong
+   A flush and a fill, an invalidation or a       Independent. The killed entries are freed at the end of the
+   write request in one cycle                     cycle, and the others are woken or marked
    Flushes of two threads in one cycle            Both apply, independently
    Commit of a fence and the answer that          The fence passes at the end of the cycle after both have taken
    performs its last older store                  effect
@@ -701,24 +695,32 @@ Reset
 -----
 
 ``rst_ni`` resets the block asynchronously and must be released synchronously
-to ``clk_i``. While it is low, every queue is empty, no thread is careful, the
-slot-request count, the rotating pointers and the queue tails are zero, and
-every output is low. This covers the valids of ``load_status_o``,
-``load_cpl_o``, ``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and
-``dc_write_o``, the counts of ``release_o``, and ``slot_req_o``, ``careful_o``
-and ``write_error_o``. Every
-input is ignored, so no port accepts a transfer while the block is in reset.
+to ``clk_i``. The block has no other reset domain. While ``rst_ni`` is low:
 
-The first cycle after reset, the first whose rising edge samples ``rst_ni``
-high, is a normal cycle. A dispatch is accepted in it, and a load or store can
-be presented from the cycle after its dispatch. Flushes and cache fills and
-invalidations in that cycle find nothing to act on. The cache must not answer
-in that cycle, because no request was made.
+* every queue and every pipeline stage is empty, and no write awaits its
+  answer,
+* no thread is careful, and the queue tails, the rotating pointers and the
+  slot-request count are zero, so the first load and the first store or fence
+  of each thread take index 0,
+* every output is idle: the valids of ``load_status_o``, ``load_cpl_o``,
+  ``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and ``dc_write_o``, the
+  counts of ``release_o``, and ``slot_req_o``, ``careful_o`` and
+  ``write_error_o`` are low,
+* every input is ignored, so no port accepts a transfer, and answers, fills
+  and invalidations are dropped.
+
+The first cycle after reset is the cycle that ends with the first rising edge
+of ``clk_i`` at which ``rst_ni`` is high. It begins in the reset state, so
+every output is still idle in it, and it is otherwise a normal cycle. A
+dispatch is accepted in it, and a load or store can be presented from the
+cycle after its dispatch. Flushes, fills and invalidations in that cycle find
+nothing to act on. The cache must not answer in that cycle, because no request
+was made.
 
 A reset in mid-traffic discards every entry, committed stores not yet
-performed included, so the core must be reset with the block. Answers, fills
-and invalidations for requests made before the reset are ignored while it is
-low, and the cache must send no answer after it for those requests.
+performed included, so the core must be reset with the block, and its credits
+return to 16 and 16 per thread. The cache must send no answer after the reset
+for a request made before it.
 
 What the core must guarantee
 ----------------------------
@@ -761,17 +763,21 @@ Errors
    ================================  ==================================================================
    Case                              Outcome
    ================================  ==================================================================
-   Misaligned load or store          Completion in W with cause 4 (load) or 6 (store), no cache access.
-                                     The store's entry is never sent, and the trap flush kills it
-   Address outside [``MemBase``,     Completion in W with cause 5 (load) or 7 (store), no cache access
-   ``MemLimit``)
+   Misaligned load or store          Completion in W with cause 4 (load) or 6 (store)
+   Address (the 64-bit sum) outside  Completion in W with cause 5 (load) or 7 (store), unless the
+   [``MemBase``, ``MemLimit``)       access is also misaligned
    Cache read error                  Load completion with cause 5, in W of the execution that read it
    Cache write error, after commit   The write is dropped. Its stores count as performed for release,
                                      wakes, fences and store order, and ``write_error_o[T]`` is high
-                                     for one cycle, because the store can no longer fault precisely
+                                     in Q+2, because the store can no longer fault precisely. Loads
+                                     that forwarded from the stores keep their values
    Input outside the guarantees      Not possible with a correct core or cache. Each is caught by an
    above                             assertion, and the block's behaviour after it is not defined
    ================================  ==================================================================
+
+A load or store that faults in A makes no cache access and takes part in no
+search. A faulting store writes no address into its entry, so it is never
+sent to the cache, and the core's trap flush later kills it.
 
 Joining the engine
 ------------------

@@ -2,118 +2,118 @@ Memory ordering
 ===============
 
 The load-store unit executes the loads and stores of a thread out of order
-and keeps every thread within RVWMO. It does so with four mechanisms that act
-inside one thread: store-to-load forwarding from the thread's own unperformed
-stores, the store search that catches a load which read before an older
-store's address was known, changed marks that catch two loads of the thread
-which read one line out of order, and fences that hold younger loads and
-stores. Careful mode guarantees that a thread whose micro-op was refetched
-makes progress. Everything else in RVWMO holds by construction, because a
-store writes the cache only after it commits and the cache performs it for
-every thread at once.
+and keeps every thread within RVWMO. A store writes the cache only after it
+commits, and the cache performs it for every thread at once. Most rules of
+RVWMO follow from that alone. The others are enforced inside each thread by
+the mechanisms below.
 
-Every fence is treated as ``fence rw,rw``. The A extension, acquire and
-release annotations and device accesses are outside the block, so the rules
-of RVWMO that concern them do not arise.
+.. table:: RVWMO rules that the block enforces
+
+   ===============================================  =====================================
+   Rule                                             Mechanism
+   ===============================================  =====================================
+   Load value axiom: a load sees the older stores   Forwarding and the store search
+   of its own thread
+   Loads to overlapping bytes in program order      Changed marks and the refetch of the
+   (rule 2 of preserved program order)              older load
+   Stores to overlapping bytes in program order     Store order and merged writes
+   (rule 1)
+   Fences (rule 4)                                  Fences
+   Progress of a thread after a refetch             Careful mode
+   ===============================================  =====================================
+
+The A extension, acquire and release annotations and device accesses are
+outside the block, so the rules of RVWMO that concern them do not arise.
+Accesses are aligned, so two accesses that overlap always lie in one 8-byte
+word.
 
 Forwarding
 ----------
 
-In M a load compares its word and byte mask with the stores of its own
-thread that are older than its ``sq_idx``, whose address was written by the
-end of the previous cycle and which have not performed. The youngest
-overlapping one is the source. When it covers every byte of the load, its
-data are forwarded in W. When it covers part of the load, or more than one
-store supplies bytes, the load parks until that store performs. A store stops
-being a source when its performed state is registered, which is at the end of
-the cycle in which its write is answered done (the cycle after the request).
-Until then the load forwards, which is correct because the store is older
-than the load and no other write to the line can be requested in between.
-From the next cycle the load reads the cache, which may already hold another
-thread's later write to the same bytes.
+In M a load searches the stores of its own thread that are older than its
+``sq_idx``, whose address was written by the end of the previous cycle and
+which have not performed. Rows 6 and 7 of the load outcome table (interface
+chapter) give the outcome from the youngest overlapping one. Stores of other
+threads are never searched.
 
-Stores of other threads are never searched. A store becomes visible to other
-threads only when the cache performs it, at the same moment for all of them,
-so the machine is multi-copy atomic. A thread may see its own store early, as
-RVWMO allows.
+A store stops being a source when its performed state is registered, at the
+end of the cycle in which its write is answered ``CacheDone`` or
+``CacheError``. In that cycle a load still forwards from it or parks on it.
+This is correct because memory already holds the store's bytes at the start
+of the cycle, and a write requested in that cycle changes memory only at its
+end. From the next cycle the load reads the cache, which may already hold
+another thread's later write to the same bytes.
+
+A store becomes visible to other threads only when the cache performs it, at
+the same moment for all of them, so the machine is multi-copy atomic. A thread
+may see its own store early, as RVWMO allows.
 
 Store search
 ------------
 
 A load may read the cache while an older store of its thread has no address
-yet. When that store's address is written at the end of its A cycle, the
-store searches in M the younger loads of its thread (younger than its
-``lq_idx``) that have a reading or performed mark registered by the end of
-the previous cycle. A load that overlaps the store and did not take those
-bytes from this store or a younger store has read a stale value, and the
-store completes with refetch. The core then empties the thread when the
-store reaches its head and runs it again from the store.
+yet. In its M cycle the store searches the younger loads of its thread
+(younger than its ``lq_idx``) that have a reading or performed mark
+registered by the end of the previous cycle. A load that overlaps the store
+and did not take those bytes from this store or a younger store has read a
+stale value, and the store completes with ``refetch``.
 
 A load carries its reading mark from the end of its M cycle until it returns
 data, when the mark becomes the performed mark. The mark is cleared at the
 end of W when the load parks, misses or conflicts, and a load that parks in M
 (for a fence, careful mode or a partial overlap) never gets it. A parked load
 is not flagged, because it searches the store queue again when it executes
-again. A load in W whose answer is a miss, busy or conflict still has its mark
-in that cycle, so a store search in that cycle flags it and the store is
-refetched, which costs time and is never wrong.
+again.
 
 Changed marks and the refetch of the older load
 -----------------------------------------------
 
 Two loads of a thread to the same bytes must return values in coherence
 order, even when the younger one executed first. Every load that has a
-reading or performed mark carries a changed mark. A snoop of its line sets
-it: another thread's drain write request (whatever the cache answers), an
-invalidation or an eviction. The writer's own loads are not marked by its
-writes, because the store search and forwarding already order them.
+reading or performed mark carries a changed mark, which a snoop of its line
+sets. A snoop is a write request of another thread on ``dc_write_o``,
+whatever the cache answers, or an invalidation on ``dc_inval_i`` (an eviction
+or a write by another agent). The snoop of cycle c sets the mark, by the end
+of c, on every load of the line with a reading or performed mark registered
+at the start of c. The writer's own loads are not marked by its writes,
+because the store search and forwarding already order them.
 
-The snoop of cycle c marks, by the end of c, every load with a reading or
-performed mark registered at the start of c, and also the load in M in
-cycle c. That load reads the data from before the write, because a read and a
-write request in the same cycle are ordered read first, and it gets its
-reading mark only at the end of c, so the snoop must compare it separately. A
-load in M in cycle c+1 or later reads the new data and sees the marks
-registered at the end of c.
-
-A load that returns data in W (a cache hit or a full forward, on the load
-port or the late completion port) searches in M the younger loads of its
-thread on the same 64-byte line that have a changed mark and a reading or
-performed mark. When it finds one, the younger load may hold a value older
-than the one the performing load returns, so the performing load completes
-with refetch, and the younger load is killed and runs again after it. The
-search must include younger loads that are still between M and W: with a
-write request in the younger load's M cycle and the older load's M in the
-next cycle, the younger load is in W, marked and not yet performed. The
+A load that returns data in W (rows 7 and 8 of the load outcome table, on
+either completion port) searches in M the younger loads of its thread on the
+same 64-byte line that have a changed mark and a reading or performed mark.
+When it finds one, the younger load may hold a value older than the one the
+performing load returns, so the performing load completes with ``refetch``,
+and the refetch flush kills the younger load, which runs again after it. The
 mark is on a line, not a word, so a write to another word of the line can
 cause a refetch that was not needed.
 
 Fences
 ------
 
-A fence takes a store-queue entry at dispatch and passes once it has
-committed and every older store of its thread has performed. A load younger
-than a fence that has not passed parks in M with the fence reason. Stores
-younger than a fence are not sent before it passes. Because an older load
-commits before the fence does, and a store drains only after it commits,
-every access before the fence has performed when an access after it reads or
-writes. This orders every pair across the fence, loads and stores alike, in
-real time.
+Every fence is taken as ``fence rw,rw``, whatever its predecessor and
+successor sets. A fence takes a store-queue entry at dispatch and passes once
+it has committed and every older store of its thread has performed (interface
+chapter, Drain, gives the cycle). A load younger than a fence that has not
+passed parks in M with the fence reason. Stores younger than a fence are not
+sent before it passes. Because an older load commits before the fence does,
+and a store drains only after it commits, every access before the fence has
+performed when an access after it reads or writes. This orders every pair
+across the fence, loads and stores alike, in real time.
 
-The fence reason is a condition on the queue state, evaluated every cycle on
-every parked entry, and is not an event. A load that parks in M in cycle c
-because of a fence that passes at the end of c is ready in c+1.
+The fence and careful reasons are conditions on the queue state, evaluated
+again in every cycle for every parked load, and not events. A load therefore
+needs no further event when such a reason clears while it is still in M or W.
 
 Store order and merged writes
 -----------------------------
 
 The drain sends the committed stores of a thread in program order within
 each 8-byte word. A store is sent while an older store of its thread is
-unanswered or parked only when the two do not share a word, and a thread's
-next write to a word goes out at the earliest in the cycle after the answer
-to its previous write to that word. Stores to different words may therefore
-perform out of program order, which RVWMO allows when no fence lies between
-them.
+unanswered or waits for a fill only when the two do not share a word, and a
+thread's next write to a word goes out at the earliest in the cycle after the
+answer to its previous write to that word. Stores to different words may
+therefore perform out of program order, which RVWMO allows when no fence lies
+between them.
 
 The oldest ready store of a thread is merged with the contiguous committed
 stores after it in the same word. The run stops at the first entry that is
@@ -125,15 +125,14 @@ Careful mode
 ------------
 
 A refetch could meet the same interleaving again when the thread runs the
-micro-op a second time. When the LSU reports a refetch on a micro-op of
-thread T, T enters careful mode and the LSU records the micro-op. While T is
-careful, a load of T parks in M until every older store of T has its address
-(written by the end of the previous cycle) and every older load of T has
-completed, with its data or with an exception. This is also a condition
-evaluated every cycle.
+micro-op a second time. When the block reports a refetch on a micro-op of
+thread T, T enters careful mode and the block records the micro-op. While T is
+careful, a load of T parks in M (row 5 of the load outcome table) when, at
+the start of its M cycle, an older store of T has not been presented or an
+older load of T has not completed, with its data or with an exception.
 
-Careful mode has three states per thread, shown on ``careful_o`` as high in
-both careful states.
+Careful mode has three states per thread, and ``careful_o`` shows both
+careful states as high.
 
 .. table:: Careful mode
 
@@ -154,11 +153,13 @@ both careful states.
               completes with an exception)
    =========  =====================================  ===========================================
 
-A flush that kills neither the recorded micro-op nor the end marker leaves
-the state as it is. The block cannot know at a flush whether a load or store
-will follow it, so careful mode stays on until the next one the thread
-dispatches has completed. A completion in a flush cycle for a micro-op that the
-flush kills records nothing.
+Any other event leaves the state as it is, for example a refetch of a
+micro-op younger than the recorded one, or a flush that kills neither the
+recorded micro-op nor the end marker. A completion in the cycle of a flush
+that kills its micro-op records nothing. A load or store dispatched in the
+cycle of a flush and not killed by it counts as dispatched after that flush.
+The block cannot know at a flush whether a load or store will follow it, so
+careful mode stays on until the next one the thread dispatches has completed.
 
 The refetched micro-op is the first one dispatched after the refetch flush,
 so it executes without speculation and cannot be refetched again. When two
@@ -175,44 +176,38 @@ What holds by construction
    ===============================  ===================================================
    Rule                             Reason
    ===============================  ===================================================
-   Load then store (any address)    A store writes the cache only after it commits, and
-                                    every older load has returned its value by then
-   Load then store, same address    As above, and the load never forwards from a
-                                    younger store
-   Store then store, other address  Needs a fence, which orders the drain
+   Load then store to overlapping   A store writes the cache only after it commits, and
+   bytes (rule 1)                   every older load has returned its value by then.
+                                    The load never forwards from a younger store
    Address, data and control        A dependent micro-op waits for its operands. A
-   dependencies                     store's address and data are written together in
+   dependencies (rules 9 to 11)     store's address and data are written together in
                                     A, so a load forwards only data that are final,
                                     and a store performs only after its branches have
                                     resolved and it has committed
-   Progress                         Every committed store is sent and answered, and
-                                    every miss or busy answer is followed by a fill
-   Stores visible to all at once    The cache performs a store for every thread in one
+   Pipeline dependencies (rules 12  A load forwards from a store only after the
+   and 13)                          store's A, which waited for the operands that
+                                    depend on the older load. A store performs only
+                                    after it commits, when every older access has its
+                                    address
+   Multi-copy atomicity             The cache performs a store for every thread in one
                                     cycle, and no thread forwards from another
+   Progress axiom                   Every committed store is sent and answered, and
+                                    every miss or busy answer is followed by a fill
    ===============================  ===================================================
 
 Decisions
 ---------
 
-The models needed the following rules, which the plan left open. Each is
-stated here once. The outcome of every meeting of two events on one entry in
-the same or adjacent cycles is given in the table after the list.
+The table gives the outcome of every meeting of two events on one load entry
+or line in the same or adjacent cycles. Cycle c is the cycle of the first
+event, and a snoop is as defined in Changed marks. The models fixed the rules
+that the plan left open for the meetings of a snoop, a fill or a store's
+answer with a load in M or W and of a fill with a drain write, and for the
+line search of loads that are still reading. They also fixed the states of
+careful mode and the drain's merge with one write in flight per word, which
+are stated in their own sections.
 
-#. The load-queue search of a performing load covers younger loads that are
-   reading as well as those that have performed.
-#. A snoop marks the load in M in its cycle as well as the registered reading
-   and performed loads.
-#. A fill in the request cycle or in the answer cycle of a miss or busy
-   answer wakes the waiter, for a load (its M or W cycle) and for a drain
-   write in flight. A done answer for a store that a load waits for on a
-   partial overlap, in the load's M or W cycle or later, wakes the load.
-#. Careful mode keeps the oldest refetched micro-op, moves its end marker
-   when a flush kills it before it performs, and ignores completions that
-   the flush of the same cycle kills.
-#. The drain merges a contiguous run of committed stores to one word and
-   sends the next write to that word only after the previous answer.
-
-.. table:: Events that meet on one entry (cycle c is the first event)
+.. table:: Events that meet on one entry or line
 
    ============================================  ===========================================
    Meeting                                       Outcome
@@ -223,36 +218,43 @@ the same or adjacent cycles is given in the table after the list.
                                                  load
    Store in A in c, load in M in c               The load does not see the store and reads
                                                  the cache. The store's search in c+1 sees
-                                                 the load (marked at the end of c) and the
-                                                 store completes with refetch
-   Load in M in c, store in M in c+1             The store's search sees the load and
-                                                 flags it unless it took the store's bytes
+                                                 the load, marked reading at the end of c,
+                                                 and flags it when it overlaps and did not
+                                                 forward from a younger store. A miss, busy
+                                                 or conflict answer in c+1 clears the mark
+                                                 only at the end of c+1, so the load is
+                                                 flagged then as well, which costs a
+                                                 refetch and is never wrong
    Older load in M in c+1, younger load in M     The older load's search sees the younger
    in c                                          load (in W, reading) and its changed mark
-                                                 if the mark was set in c
-   Snoop in the load's M cycle                   The load reads the old data and is marked
+                                                 when a snoop set it in c
+   Snoop in c, load in M in c                    The load reads the data from before the
+                                                 write and is marked changed at the end of
+                                                 c, although its reading mark is registered
+                                                 only then
+   Snoop in c, older load in M in c, younger     The older load also reads the data from
+   load reading or performed                     before the write. Its search does not see
+                                                 the mark set in c, and it completes
+                                                 without refetch
+   Snoop in c, load in W in c                    The load keeps its data and is marked
                                                  changed at the end of c
-   Snoop in the load's W cycle                   The load is marked changed at the end of c
-                                                 (it was marked reading at the end of M)
-   Fill in the load's M or W cycle, answer miss  The load parks ready, with no further fill
-   or busy
-   Invalidation or eviction between M and W      As a snoop: the load keeps its data and is
-                                                 marked changed
-   Fence passes, older store writes its          The load parks in M with the reason and is
-   address or older load performs in the         ready in c+1, because the reason is
-   load's M cycle                                evaluated again every cycle
-   Waited store answered done in the load's M    The load parks ready
-   or W cycle (partial overlap)
-   Write request and read of one line in c       The read returns the data from before the
-                                                 write. Another thread's load in M is marked
-                                                 changed. The writer's own load in M
-                                                 forwards from the store, which is not yet
-                                                 performed
-   Write requested in c and answered done in     The read returns the new data. A load of
-   c+1, read in c+1                              the writer's thread still forwards from the
-                                                 store in c+1 and reads the cache from c+2
+   Write request of another thread in c, load    The read returns the written data when the
+   in M in c+1                                   write was answered done, and the load is
+                                                 not marked
+   Write request and read of one line in c,      The read returns the data from before the
+   same thread                                   write. The load forwards from the store,
+                                                 which is not yet performed
+   Write requested in c and answered done in     The read returns the new data. The load
+   c+1, read of the same thread in c+1           still forwards from the store in c+1 and
+                                                 reads the cache from c+2
+   Fill in the load's M or W cycle, answer miss  The load parks with its reason already
+   or busy in W                                  cleared and needs no further fill. With any
+                                                 other answer the fill has no effect on it
+   Waited store performed in the load's M or W   The load parks on the partial overlap with
+   cycle                                         its reason already cleared
+   Fence passes, older store presented or older  The load parks with the fence or careful
+   load completes in the load's M or W cycle     reason, which is found cleared when it is
+                                                 evaluated again after W
    Fill in the request or answer cycle of a      The write is sent again without a further
    drain write answered miss or busy             fill
-   Flush in c and a completion in c for a        Nothing is recorded, careful mode included
-   killed micro-op
    ============================================  ===========================================
