@@ -69,8 +69,9 @@ Parameter               Value             Meaning
 ``SlotWait``            8                 Busy load cycles before a slot request
 ======================  ================  ================================================
 
-``MemBase`` and ``MemLimit`` must be multiples of 8, with ``MemBase`` below
-``MemLimit`` and ``MemLimit`` at most 2\ :sup:`56`.
+Both parameters are 56-bit addresses (``paddr_t``). They must be multiples of
+8, with ``MemBase`` below ``MemLimit``, so the highest range ends at
+2\ :sup:`56` - 8.
 
 Identity and order
 ------------------
@@ -154,7 +155,7 @@ Dispatch
    ==========  =============================  ==============================================
    ``valid``   1                              Micro-ops are dispatched this cycle
    ``thread``  2                              Thread of every slot
-   ``slot``    4 x ``lsu_disp_slot_t``        Slot i, slot 0 oldest
+   ``slot``    4 x 22 (``lsu_disp_slot_t``)   Slot i, slot 0 oldest
    ==========  =============================  ==============================================
 
 .. table:: ``lsu_disp_slot_t``
@@ -279,9 +280,8 @@ as the instruction table gives.
 A load that returns data (rows 7 and 8) completes with ``refetch`` when its
 load-queue search in M finds a younger load of its thread on the same line
 with a changed mark (memory ordering chapter, Changed marks and the refetch of
-the older load). A load that faults never holds a performed mark. One that
-faults in A never holds a reading mark either, and one answered
-``CacheError`` holds it only in its W, as a load answered ``CacheMiss`` does.
+the older load). The marks of a load that faults are given there, in Store
+search.
 
 Store port
 ----------

@@ -39,9 +39,10 @@ threads are never searched.
 A store stops being a source when its performed state is registered, at the
 end of the cycle in which its write is answered ``CacheDone`` or
 ``CacheError``. In that cycle a load still forwards from it or parks on it.
-This is correct because memory already holds the store's bytes at the start
-of the cycle, and a write requested in that cycle changes memory only at its
-end. From the next cycle the load reads the cache, which may already hold
+After a done answer this is correct, because memory already holds the store's
+bytes at the start of the cycle, and a write requested in that cycle changes
+memory only at its end. After an error answer the bytes never reach memory
+(interface chapter, Errors). From the next cycle the load reads the cache, which may already hold
 another thread's later write to the same bytes.
 
 A store becomes visible to other threads only when the cache performs it, at
@@ -60,8 +61,9 @@ stale value, and the store completes with ``refetch``.
 
 A load carries its reading mark from the end of its M cycle until it returns
 data, when the mark becomes the performed mark. The mark is cleared at the
-end of W when the load parks, misses or conflicts, and a load that parks in M
-(for a fence, careful mode or a partial overlap) never gets it. A parked load
+end of W when the load returns no data (a miss, busy, conflict or error
+answer). A load that parks in M (for a fence, careful mode or a partial
+overlap) or that faulted in A never gets it. A parked load
 is not flagged, because it searches the store queue again when it executes
 again.
 
@@ -220,11 +222,11 @@ are stated in their own sections.
                                                  the cache. The store's search in c+1 sees
                                                  the load, marked reading at the end of c,
                                                  and flags it when it overlaps and did not
-                                                 forward from a younger store. A miss, busy
-                                                 or conflict answer in c+1 clears the mark
-                                                 only at the end of c+1, so the load is
-                                                 flagged then as well, which costs a
-                                                 refetch and is never wrong
+                                                 forward from a younger store. An answer
+                                                 without data in c+1 clears the mark only
+                                                 at the end of c+1, so the load is flagged
+                                                 then as well, which costs a refetch and
+                                                 is never wrong
    Older load in M in c+1, younger load in M     The older load's search sees the younger
    in c                                          load (in W, reading) and its changed mark
                                                  when a snoop set it in c
@@ -234,27 +236,26 @@ are stated in their own sections.
                                                  only then
    Snoop in c, older load in M in c, younger     The older load also reads the data from
    load reading or performed                     before the write. Its search does not see
-                                                 the mark set in c, and it completes
-                                                 without refetch
+                                                 the mark set in c, so that snoop causes no
+                                                 refetch
    Snoop in c, load in W in c                    The load keeps its data and is marked
                                                  changed at the end of c
    Write request of another thread in c, load    The read returns the written data when the
    in M in c+1                                   write was answered done, and the load is
                                                  not marked
-   Write request and read of one line in c,      The read returns the data from before the
-   same thread                                   write. The load forwards from the store,
-                                                 which is not yet performed
-   Write requested in c and answered done in     The read returns the new data. The load
-   c+1, read of the same thread in c+1           still forwards from the store in c+1 and
-                                                 reads the cache from c+2
+   Write request of the load's own thread and    The read returns the data from before the
+   read of one line in c                         write, and the load is not marked. A load
+                                                 that overlaps the store forwards from it
+                                                 or parks on it (Forwarding)
    Fill in the load's M or W cycle, answer miss  The load parks with its reason already
-   or busy in W                                  cleared and needs no further fill. With any
-                                                 other answer the fill has no effect on it
+   or busy in W                                  cleared (interface chapter, Parked loads)
+                                                 and needs no further fill. With any other
+                                                 answer the fill has no effect on it
    Waited store performed in the load's M or W   The load parks on the partial overlap with
    cycle                                         its reason already cleared
    Fence passes, older store presented or older  The load parks with the fence or careful
    load completes in the load's M or W cycle     reason, which is found cleared when it is
                                                  evaluated again after W
    Fill in the request or answer cycle of a      The write is sent again without a further
-   drain write answered miss or busy             fill
+   drain write answered miss or busy             fill (interface chapter, Drain)
    ============================================  ===========================================
