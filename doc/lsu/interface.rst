@@ -232,8 +232,8 @@ opcode (0000011). Each cycle of its pipeline:
    M      ``dc_read_o`` presents the thread, the address and the size, unless the
           load faulted in A. The load searches the store queue and the load queue
           of its thread and decides whether it parks (table below)
-   W      ``dc_read_i`` answers. ``load_status_o`` presents the status, and on a
-          hit ``load_cpl_o`` presents the completion with the result
+   W      ``dc_read_i`` answers. ``load_status_o`` presents the status, and with
+          ``LoadHit`` ``load_cpl_o`` presents the completion
    =====  =========================================================================
 
 The first row of the next table that applies gives the outcome. Rows 4 to 7
@@ -280,8 +280,8 @@ as the instruction table gives.
 A load that returns data (rows 7 and 8) completes with ``refetch`` when its
 load-queue search in M finds a younger load of its thread on the same line
 with a changed mark (memory ordering chapter, Changed marks and the refetch of
-the older load). The marks of a load that faults are given there, in Store
-search.
+the older load). The same chapter (Store search) gives the marks of a load
+that faults.
 
 Store port
 ----------
@@ -425,8 +425,9 @@ Slot request
 ~~~~~~~~~~~~
 
 The block counts the cycles that begin with a ready parked load and in which a
-load is presented on ``load_i``. The count stops at eight, and it restarts at
-zero at the end of every cycle that begins with no ready parked load.
+load is presented on ``load_i``. The count stops at eight, it restarts at zero
+at the end of every cycle that begins with no ready parked load, and it keeps
+its value in every other cycle.
 ``slot_req_o`` is high in cycle t when the count at the start of t is eight
 and ``slot_req_o`` was low in the seven cycles before t. It is high for one
 cycle at a time, and at most once in any eight cycles.

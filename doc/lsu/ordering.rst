@@ -238,8 +238,9 @@ are stated in their own sections.
    load reading or performed                     before the write. Its search does not see
                                                  the mark set in c, so that snoop causes no
                                                  refetch
-   Snoop in c, load in W in c                    The load keeps its data and is marked
-                                                 changed at the end of c
+   Snoop in c, load in W in c                    The load's answer and completion are not
+                                                 affected, and it is marked changed at the
+                                                 end of c
    Write request of another thread in c, load    The read returns the written data when the
    in M in c+1                                   write was answered done, and the load is
                                                  not marked
