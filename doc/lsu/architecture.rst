@@ -325,6 +325,9 @@ three completion ports.
    ``CarefulTracking``  Waiting for that load or store to complete
    ===================  ============================================================
 
+The ordering chapter calls ``CarefulOff`` Normal and ``CarefulArmed`` Armed,
+and names ``CarefulFlushed`` and ``CarefulTracking`` together Ending.
+
 A completion with refetch moves any state to ``CarefulArmed``. Any other
 completion of the tracked micro-op, with an exception too, ends the mode, and a
 flush that kills it goes back to ``CarefulFlushed``. A load or store dispatched

@@ -678,9 +678,11 @@ table below gives the other meetings.
    in one cycle                                   killed
    A flush and a load executing again from its    The load is dropped in A, M or W and never completes, and the
    entry                                          cycle of A is lost
-   A flush and a store search or line search in   The order is free. The search may still count the killed load,
-   one cycle that finds a load the flush kills    and the micro-op that made it then completes with ``refetch``,
-                                                  which costs time and is never wrong
+   A flush and a store search or line search in   The search counts the killed load, because it reads the load
+   one cycle that finds a load the flush kills    queue as it was at the start of the cycle and the flush frees
+                                                  the entry at its end. The store or older load then completes
+                                                  with ``refetch`` unless the flush kills it too, which costs a
+                                                  refetch and is never wrong
    A flush and a fill, an invalidation or a       Independent. The killed entries are freed at the end of the
    write request in one cycle                     cycle, and the others are woken or marked
    Flushes of two threads in one cycle            Both apply, independently
@@ -707,6 +709,10 @@ to ``clk_i``. The block has no other reset domain. While ``rst_ni`` is low:
   ``late_cpl_o``, ``store_cpl_o``, ``dc_read_o`` and ``dc_write_o``, the
   counts of ``release_o``, and ``slot_req_o``, ``careful_o`` and
   ``write_error_o`` are low,
+* the other output fields are zero too, except ``status`` of
+  ``load_status_o`` and ``exception``, ``cause`` and ``data`` of
+  ``late_cpl_o``, which follow ``dc_read_i`` in every cycle in which their
+  valid is low,
 * every input is ignored, so no port accepts a transfer, and answers, fills
   and invalidations are dropped.
 

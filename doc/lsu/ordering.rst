@@ -133,8 +133,10 @@ careful, a load of T parks in M (row 5 of the load outcome table) when, at
 the start of its M cycle, an older store of T has not been presented or an
 older load of T has not completed, with its data or with an exception.
 
-Careful mode has three states per thread, and ``careful_o`` shows both
-careful states as high.
+Careful mode has three states per thread, and ``careful_o`` is high in Armed
+and Ending. The RTL splits Ending into ``CarefulFlushed``, before the end
+marker is dispatched, and ``CarefulTracking``, after it (architecture chapter,
+Careful mode).
 
 .. table:: Careful mode
 
