@@ -5,7 +5,9 @@
 module ysmt_map_table
   import ysmt_pkg::*;
 #(
-    localparam int unsigned SnapshotW = (2 * NumArchRegs - 1) * PregW
+    // Threads whose maps are held, fewer only in the reduced layout
+    parameter  int unsigned HeldThreads = NumThreads,
+    localparam int unsigned SnapshotW   = (2 * NumArchRegs - 1) * PregW
 ) (
     input logic clk_i,
     // Assertions sample rst_ni as well
@@ -38,6 +40,15 @@ module ysmt_map_table
   preg_t [NumThreads-1:0][NumArchRegs-1:1] int_map_d;
   preg_t [NumThreads-1:0][NumArchRegs-1:0] fp_map_q;
   preg_t [NumThreads-1:0][NumArchRegs-1:0] fp_map_d;
+
+  // Reset maps, every thread on its own fixed registers
+  function automatic preg_t int_reset_map(int unsigned thread, int unsigned arch);
+    return PregW'(1 + (NumArchRegs - 1) * thread + arch - 1);
+  endfunction
+
+  function automatic preg_t fp_reset_map(int unsigned thread, int unsigned arch);
+    return PregW'(NumArchRegs * thread + arch);
+  endfunction
 
   always_comb begin
     int_map_d = int_map_q;
@@ -79,15 +90,14 @@ module ysmt_map_table
     end
   end
 
-  // Reset maps every thread onto its own fixed registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int thread = 0; thread < NumThreads; thread++) begin
         for (int arch = 1; arch < NumArchRegs; arch++) begin
-          int_map_q[thread][arch] <= PregW'(1 + (NumArchRegs - 1) * thread + arch - 1);
+          int_map_q[thread][arch] <= int_reset_map(thread, arch);
         end
         for (int arch = 0; arch < NumArchRegs; arch++) begin
-          fp_map_q[thread][arch] <= PregW'(NumArchRegs * thread + arch);
+          fp_map_q[thread][arch] <= fp_reset_map(thread, arch);
         end
       end
     end else begin
@@ -96,10 +106,25 @@ module ysmt_map_table
     end
   end
 
+  // Drive the maps, a thread that is not held stays on its reset map
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_map_out
     assign int_map_o[thread][0] = '0;
-    assign int_map_o[thread][NumArchRegs-1:1] = int_map_q[thread];
-    assign fp_map_o[thread] = fp_map_q[thread];
+    if (thread < HeldThreads) begin : gen_held
+      assign int_map_o[thread][NumArchRegs-1:1] = int_map_q[thread];
+      assign fp_map_o[thread] = fp_map_q[thread];
+    end else begin : gen_fixed
+      for (genvar arch = 1; arch < NumArchRegs; arch++) begin : gen_int
+        assign int_map_o[thread][arch] = int_reset_map(thread, arch);
+      end
+      for (genvar arch = 0; arch < NumArchRegs; arch++) begin : gen_fp
+        assign fp_map_o[thread][arch] = fp_reset_map(thread, arch);
+      end
+    end
+  end
+
+  // Hold one thread at least and no more than the engine has
+  if (HeldThreads < 1 || HeldThreads > NumThreads) begin : gen_held_check
+    $error("HeldThreads must be from 1 to NumThreads");
   end
 
   // Assertions

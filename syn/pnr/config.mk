@@ -46,6 +46,11 @@ endif
 ifeq ($(PNR_UNIT),ysmt_fp_free_list)
 export VERILOG_TOP_PARAMS = NumPregs 128 RegClass ysmt_pkg::RegFp FirstMapped 0 MappedPerThread 24
 endif
+# The map table has no depth of its own (the snapshots are in the checkpoint unit), so
+# it holds the maps of two threads, and the other two are tied to their reset maps.
+ifeq ($(PNR_UNIT),ysmt_map_table)
+export VERILOG_TOP_PARAMS = HeldThreads 2
+endif
 
 # Parameters of the other instances, at full size
 ifeq ($(PNR_UNIT),ysmt_iq1)
