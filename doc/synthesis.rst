@@ -710,13 +710,26 @@ Unit sizes
 Units under 40,000 cells in run D are laid out at full size. The reorder
 buffer, both free lists, IQ0, MQ and the map table are over 40,000 cells. A
 layout of 60,000 cells takes about 18 GB, so these units are laid out with
-fewer entries, under about 25,000 cells, and with the same ports and structure. The
-sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the top parameters
-of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``. IQ1, MQ,
-FQ and the FP free list and busy table are further instances of the issue
-queue, free list and busy table modules. You lay them out as ``ysmt_iq1``,
-``ysmt_mq``, ``ysmt_fq``, ``ysmt_fp_free_list`` and ``ysmt_fp_busy_table``,
-and ``config.mk`` sets the module and its parameters for each.
+fewer entries, under about 25,000 cells, and with the same port list and
+structure. The sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the
+top parameters of the flow (``VERILOG_TOP_PARAMS``), both in
+``syn/pnr/config.mk``. IQ0, MQ and the map table keep every port width of their
+engine instance. The index, sequence and count ports of the reorder buffer are
+narrower with 2 rows, and ``free_o`` of a free list has one bit per register.
+
+The map table has no depth of its own, because the snapshots are held by the
+checkpoint unit and arrive on ``restore_map_i``, and its other sizes (threads,
+architectural registers, register index and group width) are port widths. It
+is therefore laid out with ``HeldThreads`` at 2. Threads 0 and 1 keep their
+integer and FP maps in flops with the full write logic, and the maps of threads
+2 and 3 are tied to their reset values. The engine has one map table, which
+holds both classes, so no FP instance is left to cover.
+
+IQ1, MQ, FQ and the FP free list and busy table are further instances of the
+issue queue, free list and busy table modules. You lay them out as
+``ysmt_iq1``, ``ysmt_mq``, ``ysmt_fq``, ``ysmt_fp_free_list`` and
+``ysmt_fp_busy_table``, and ``config.mk`` sets the module and its parameters
+for each. IQ0 is laid out under its module name, ``ysmt_issue_queue``.
 
 .. table:: Sizes of the laid-out units
 
@@ -734,8 +747,8 @@ and ``config.mk`` sets the module and its parameters for each.
    ``ysmt_fp_free_list``     128 FP registers of 192,    ``NumPregs 128 RegClass ysmt_pkg::RegFp
                              24 mapped per thread        FirstMapped 0 MappedPerThread 24``.
                                                          ``free_o`` is 128 bits wide
-   ``ysmt_map_table``        Not set yet                 The map table has no size parameter, and
-                                                         it has not been laid out
+   ``ysmt_map_table``        Threads 0 and 1 of 4        ``HeldThreads 2``. The maps of threads 2
+                             held, 1,008 flops of 2,016  and 3 are constants
    Every other unit          Full size                   None, or the parameters of its instance
    ========================  ==========================  ==========================================
 
@@ -787,7 +800,9 @@ cells and macros.
    ``ysmt_issue_queue``    IQ0, 8 entries    20,353                                                                  Run F     Stopped in placement for time. Not
                                                                                                                                laid out with run G budgets
    ``ysmt_rename``         Full                                                                                                Not laid out
-   ``ysmt_map_table``      Not set                                                                                             Not laid out
+   ``ysmt_map_table``      2 threads         22,611                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_busy_table``     Full                                                                                                Not laid out
    ``ysmt_fp_busy_table``  Full                                                                                                Not laid out
    ``ysmt_free_list``      128 registers                                                                                       Not laid out

@@ -249,6 +249,10 @@ not stored and always reads physical register 0. At reset thread T maps x(i) to
 cycle, always on different threads: dispatch (later slots win), a walk-back step
 (the oldest entry of the step wins) and a checkpoint restore (the whole thread).
 
+The engine holds the maps of every thread. ``HeldThreads`` is lowered only for
+the reduced layout of the synthesis chapter, and a thread numbered
+``HeldThreads`` or above then keeps its reset map and ignores its writes.
+
 Free lists
 ----------
 
