@@ -29,8 +29,10 @@ export VERILOG_DEFINES = -D YSMT_RAM_MACROS
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraints.sdc
 
 # Reduced sizes of the units over 40,000 cells
-# Each keeps its ports and structure with fewer entries. The reorder buffer with 2 rows
-# per bank holds its trace RAMs (2 x 160 bits) in flops, because they are under 4,096 bits.
+# Each keeps its port list and structure with fewer entries. The index and count ports of
+# the reorder buffer and free_o of the free lists are narrower. The reorder buffer with 2
+# rows per bank holds its trace RAMs (2 x 160 bits) in flops, because they are under
+# 4,096 bits.
 ifeq ($(PNR_UNIT),ysmt_rob)
 export VERILOG_DEFINES += -D YSMT_ROB_ROWS=2
 endif
