@@ -803,23 +803,38 @@ cells and macros.
    ``ysmt_map_table``      2 threads         22,611                                                                  Flat      Synthesis only
                                                                                                                                (``PNR_TARGET=synth``). Not
                                                                                                                                laid out
-   ``ysmt_busy_table``     Full                                                                                                Not laid out
+   ``ysmt_busy_table``     Full              36,635                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_fp_busy_table``  Full                                                                                                Not laid out
-   ``ysmt_free_list``      128 registers                                                                                       Not laid out
+   ``ysmt_free_list``      128 registers     38,739                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_fp_free_list``   128 registers                                                                                       Not laid out
    ``ysmt_iq1``            Full                                                                                                Not laid out
-   ``ysmt_mq``             16 entries                                                                                          Not laid out
+   ``ysmt_mq``             16 entries        22,673                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_fq``             Full                                                                                                Not laid out
    ``ysmt_regs``           Full                                                                                                Not laid out
    ``ysmt_issue_stage``    Full                                                                                                Not laid out
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
 The cell counts come from the synthesis step of the flow, which maps with the
-flow's own ABC script and buffers, so they are higher than those of the engine
-run. A passing row has every net routed, no router DRC violation and no
+flow's own ABC script and buffers, so they are mostly higher than those of the
+engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
 slack at WC, on the path through the allowances to the thread choice that
 misses by 16 ps in engine run G.
+
+The rows marked synthesis only were run to the end of the flow's synthesis
+with the flat budgets, to check the size of the unit, because the Yosys netlist
+does not depend on the budgets. The map table with two threads has 22,611
+cells and 1,008 flops. The whole map table gives 44,833 cells in the same step,
+so its reduced size is half of it. About 1,000 of the reduced map table's cells
+are the output buffers of the constant maps of threads 2 and 3. The integer
+free list with 128 registers has 38,739 cells. It misses the target of about
+25,000 cells and needs a smaller size before it is laid out.
 
 The layouts of this table with run G budgets ran two or three at a time with
 two cores each, from a queue, beside builds and simulations of other work at a
