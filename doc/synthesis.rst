@@ -810,7 +810,9 @@ cells and macros.
    ``ysmt_free_list``      128 registers     38,739                                                                  Flat      Synthesis only
                                                                                                                                (``PNR_TARGET=synth``). Not
                                                                                                                                laid out
-   ``ysmt_fp_free_list``   128 registers                                                                                       Not laid out
+   ``ysmt_fp_free_list``   128 registers     38,601                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_iq1``            Full                                                                                                Not laid out
    ``ysmt_mq``             16 entries        22,673                                                                  Flat      Synthesis only
                                                                                                                                (``PNR_TARGET=synth``). Not
@@ -832,9 +834,9 @@ with the flat budgets, to check the size of the unit, because the Yosys netlist
 does not depend on the budgets. The map table with two threads has 22,611
 cells and 1,008 flops. The whole map table gives 44,833 cells in the same step,
 so its reduced size is half of it. About 1,000 of the reduced map table's cells
-are the output buffers of the constant maps of threads 2 and 3. The integer
-free list with 128 registers has 38,739 cells. It misses the target of about
-25,000 cells and needs a smaller size before it is laid out.
+are the output buffers of the constant maps of threads 2 and 3. The integer and FP
+free lists with 128 registers have 38,739 and 38,601 cells. They miss the
+target of about 25,000 cells and need a smaller size before they are laid out.
 
 The layouts of this table with run G budgets ran two or three at a time with
 two cores each, from a queue, beside builds and simulations of other work at a
