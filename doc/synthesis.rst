@@ -833,10 +833,11 @@ The rows marked synthesis only were run to the end of the flow's synthesis
 with the flat budgets, to check the size of the unit, because the Yosys netlist
 does not depend on the budgets. The map table with two threads has 22,611
 cells and 1,008 flops. The whole map table gives 44,833 cells in the same step,
-so its reduced size is half of it. About 1,000 of the reduced map table's cells
-are the output buffers of the constant maps of threads 2 and 3. The integer and FP
-free lists with 128 registers have 38,739 and 38,601 cells. They miss the
-target of about 25,000 cells and need a smaller size before they are laid out.
+so its reduced size is half of it. About 1,000 of the reduced map table's
+cells are the output buffers of the constant maps of threads 2 and 3. The
+integer and FP free lists with 128 registers have 38,739 and 38,601 cells. They
+miss the target of about 25,000 cells and need a smaller size before they are
+laid out.
 
 The layouts of this table with run G budgets ran two or three at a time with
 two cores each, from a queue, beside builds and simulations of other work at a
