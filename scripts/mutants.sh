@@ -82,21 +82,14 @@ run_mutant() {
     else
       verdict=survived
     fi
-  elif [[ $test == top:* ]]; then
-    (cd "$dir" && YSMT_BUILD=build/top YSMT_JOBS=2 TEST_TIMEOUT=$limit bash dv/scripts/run_top.sh "${test#top:}") \
-      >"$dir.log" 2>&1
-    verdict=$(cat "$dir/build/top/logs/${test#top:}.result" 2>/dev/null || echo "FAIL no verdict")
-    case $verdict in
-      PASS*) verdict=survived ;;
-      *"timed out"*) verdict="not run: time-out after $limit s" ;;
-      *"did not build"* | *missing* | *"no verdict"*) verdict="not run: ${verdict#FAIL }" ;;
-      *) verdict="killed: ${verdict#FAIL }" ;;
-    esac
-  elif [[ $test == lsu:* ]]; then
-    (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 YSMT_VERILATOR_ARGS="$lsu_split" TEST_TIMEOUT=$limit \
-      bash dv/lsu/run.sh "${test#lsu:}") \
-      >"$dir.log" 2>&1
-    verdict=$(cat "$dir/build/lsu/logs/${test#lsu:}.result" 2>/dev/null || echo "FAIL no verdict")
+  elif [[ $test == top:* || $test == lsu:* ]]; then
+    if [[ $test == top:* ]]; then
+      (cd "$dir" && YSMT_BUILD=build/top YSMT_JOBS=2 TEST_TIMEOUT=$limit bash dv/scripts/run_top.sh "${test#top:}")
+    else
+      (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 YSMT_VERILATOR_ARGS="$lsu_split" TEST_TIMEOUT=$limit \
+        bash dv/lsu/run.sh "${test#lsu:}")
+    fi >"$dir.log" 2>&1
+    verdict=$(cat "$dir/build/${test%%:*}/logs/${test#*:}.result" 2>/dev/null || echo "FAIL no verdict")
     case $verdict in
       PASS*) verdict=survived ;;
       *"timed out"*) verdict="not run: time-out after $limit s" ;;
@@ -114,40 +107,33 @@ run_mutant() {
   echo "$verdict"
 }
 
-# Run every unit test of the rows on the design in a copy of its own, so that a
-# row never meets a test that fails without it, and so that the compiler cache
-# holds the objects that the mutant copies do not change
-mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n 's/^unit://p' | sort -u)
-if [ ${#tests[@]} -gt 0 ]; then
-  rm -rf "$out/design"
-  mkdir -p "$out/design/build/tb"
-  cp -a rtl dv scripts Makefile "$out/design/"
-  echo "mutants: running ${#tests[@]} unit tests on the design"
-  if ! (cd "$out/design" && bash scripts/unit.sh "${tests[@]}") >"$out/design.log" 2>&1; then
-    grep -E 'FAILED|unknown' "$out/design.log"
-    echo "mutants: ERROR: the tests above fail on the design, see $out/design.log"
+# Run the tests of one kind of the rows on the design in a copy of its own, so
+# that a row never meets a test that fails without it, and so that the compiler
+# cache holds the objects that the mutant copies do not change
+design_run() {
+  local kind=$1 copy=$out/$2 what=$3 failures=$4 tests
+  shift 4
+  mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n "s/^$kind://p" | sort -u)
+  [ ${#tests[@]} -gt 0 ] || return 0
+  rm -rf "$copy"
+  mkdir -p "$copy/build/tb"
+  cp -a rtl dv scripts Makefile "$copy/"
+  echo "mutants: running ${#tests[@]} $what tests on the design"
+  if ! (cd "$copy" && "$@" "${tests[@]}") >"$copy.log" 2>&1; then
+    grep -E "$failures" "$copy.log"
+    echo "mutants: ERROR: the tests above fail on the design, see $copy.log"
     exit 1
   fi
-  echo "mutants: every unit test passed on the design after $((SECONDS - started)) s"
-fi
+  echo "mutants: every $what test passed on the design after $((SECONDS - started)) s"
+}
+design_run unit design unit 'FAILED|unknown' bash scripts/unit.sh
+
 # Keep the load-store unit model in one C++ file per part whatever the build jobs,
 # because Verilator otherwise joins the files into one per job and a row's
 # single-job build then finds none of them in the cache
 lsu_split="--output-groups 0"
-mapfile -t lsu_tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sed -n 's/^lsu://p' | sort -u)
-if [ ${#lsu_tests[@]} -gt 0 ]; then
-  rm -rf "$out/design_lsu"
-  mkdir -p "$out/design_lsu"
-  cp -a rtl dv scripts Makefile "$out/design_lsu/"
-  echo "mutants: running ${#lsu_tests[@]} load-store unit tests on the design"
-  if ! (cd "$out/design_lsu" && YSMT_LSU_BUILD=build/lsu YSMT_VERILATOR_ARGS="$lsu_split" bash dv/lsu/run.sh "${lsu_tests[@]}") \
-    >"$out/design_lsu.log" 2>&1; then
-    grep -E 'FAIL|ERROR' "$out/design_lsu.log"
-    echo "mutants: ERROR: the tests above fail on the design, see $out/design_lsu.log"
-    exit 1
-  fi
-  echo "mutants: every load-store unit test passed on the design after $((SECONDS - started)) s"
-fi
+design_run lsu design_lsu "load-store unit" 'FAIL|ERROR' \
+  env YSMT_LSU_BUILD=build/lsu YSMT_VERILATOR_ARGS="$lsu_split" bash dv/lsu/run.sh
 
 # Prove the rows that the table calls equivalent, beside the runs
 for id in "${equivalent[@]}"; do

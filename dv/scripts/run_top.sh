@@ -9,27 +9,18 @@ build=${YSMT_BUILD:-build/top}
 programs=$build/programs logs=$build/logs binary=$build/obj/Vysmt_tb_top limit=${TEST_TIMEOUT:-900}
 filelist=${YSMT_FILELIST:-rtl/ysmt_engine.f} top_opt=${YSMT_TOP_OPT:--O2} jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS))
 started=$SECONDS
-log() { echo "[run_top] $*"; }
+tag=run_top suite=top failure="^FAIL|ERROR|%Error|Assertion"
+# shellcheck source=scripts/test_list.sh
+source scripts/test_list.sh
 mkdir -p "$programs" "$logs"
 
 # Read the test list, the known failures and the tests named
-names=() fields=() args=() selected=() plusargs=()
-declare -A known=() listed=()
-while read -r name program rest; do
-  [ -n "$name" ] && names+=("$name") && fields+=("$program") && args+=("$rest")
-done < <(sed 's/#.*//' dv/tests/tests.list)
-while read -r name reason; do
-  [ -n "$name" ] && known[$name]=${reason:-listed}
-done < <(sed 's/#.*//' dv/tests/known_failures.list 2>/dev/null)
-[ $# -gt 0 ] || selected=("${!names[@]}")
-for wanted in "$@"; do
-  count=${#selected[@]}
-  for i in "${!names[@]}"; do
-    [ "${names[$i]}" != "$wanted" ] || selected+=("$i")
-  done
-  [ ${#selected[@]} -gt "$count" ] || { log "ERROR: no test $wanted in dv/tests/tests.list" && exit 1; }
+fields=() plusargs=()
+declare -A listed=()
+read_tests dv/tests/tests.list dv/tests/known_failures.list listed "$@"
+for i in "${!names[@]}"; do
+  read -r "fields[$i]" "args[$i]" <<<"${args[$i]}"
 done
-log "${#selected[@]} tests selected, $jobs jobs, build folder $build"
 
 # List the programs that are older than their sources, one per thread of a
 # field (tT=PROGRAM,... or one program on thread 0)
@@ -73,95 +64,26 @@ fi
 
 # Build the testbench unless it is newer than every source
 tb_files="$(ls dv/tb/*_pkg.sv 2>/dev/null) $(ls dv/tb/*.sv | grep -v '_pkg\.sv$') $(grep -E '\.sv$' dv/props/ysmt_props.f)"
-build_ok=0
-if [ ! -f "$filelist" ]; then
-  log "ERROR: $filelist missing"
-elif [ -x "$binary" ] && [ -z "$(find $filelist $(grep -E '\.s?v$' "$filelist") $tb_files \
-  $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null) ${YSMT_COVERAGE_FLAGS:+dv/coverage/coverage.vlt} -newer "$binary" 2>&1)" ]; then
-  log "testbench in $build/obj is up to date"
-  build_ok=1
-else
-  log "building the testbench into $build/obj with $jobs jobs"
+if [ -f "$filelist" ]; then
   # shellcheck disable=SC2086
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$top_opt OPT_GLOBAL=$top_opt" \
-    --build-jobs "$jobs" --verilate-jobs "$jobs" --top-module ysmt_tb_top -Mdir "$build/obj" ${YSMT_VERILATOR_ARGS:-} \
-    $YSMT_COVERAGE_FLAGS +incdir+rtl +incdir+dv/tb -f "$filelist" $tb_files >"$logs/build.log" 2>&1 && build_ok=1
-  [ $build_ok -eq 1 ] || { rm -f "$binary"; log "ERROR: testbench build failed, see $logs/build.log"; }
-  grep -m 10 "%Error" "$logs/build.log" | sed 's/^/[run_top]   /'
+  build_testbench "$filelist $(grep -E '\.s?v$' "$filelist") $tb_files $(ls rtl/*.svh dv/tb/*.svh 2>/dev/null) \
+    ${YSMT_COVERAGE_FLAGS:+dv/coverage/coverage.vlt}" -MAKEFLAGS "OPT_FAST=$top_opt OPT_GLOBAL=$top_opt" \
+    --top-module ysmt_tb_top ${YSMT_VERILATOR_ARGS:-} $YSMT_COVERAGE_FLAGS +incdir+rtl +incdir+dv/tb -f "$filelist" $tb_files
+else
+  log "ERROR: $filelist missing"
 fi
 if [ -n "$programs_pid" ]; then
   wait "$programs_pid"
   grep -E "ERROR|built" "$logs/programs.log" | sed 's/^/[run_top] /'
 fi
 
-# Run one test and leave its verdict in NAME.result once it has ended
-run_test() {
-  local name=${names[$1]} plus=${plusargs[$1]} begin=$SECONDS program missing= status
-  for program in $plus; do
+# Name the programs or reference logs that a test lacks
+not_ready() {
+  local program missing=
+  [ -n "${plusargs[$1]}" ] || { echo "no program given" && return; }
+  for program in ${plusargs[$1]}; do
     [ -f "${program#*=}.hex" ] && [ -f "${program#*=}.commit" ] || missing+=" ${program##*/}"
   done
-  if [ $build_ok -ne 1 ]; then
-    echo "FAIL testbench did not build"
-  elif [ -z "$plus" ]; then
-    echo "FAIL no program given"
-  elif [ -n "$missing" ]; then
-    echo "FAIL program or reference log missing:$missing"
-  else
-    [ "$YSMT_COVERAGE" != 1 ] || rm -f "$YSMT_COVERAGE_DATA/top_$name.dat"
-    # shellcheck disable=SC2086
-    timeout "$limit" "$binary" +test="$name" $plus ${args[$1]} ${YSMT_RUN_ARGS:-} $(coverage_file "top_$name") \
-      >"$logs/$name.log" 2>&1
-    status=$?
-    if [ $status -eq 0 ] && ! coverage_written "top_$name" >>"$logs/$name.log"; then
-      echo "FAIL coverage data missing"
-    elif [ $status -eq 0 ] && grep -q "^PASS $name\$" "$logs/$name.log"; then
-      echo "PASS $((SECONDS - begin)) s"
-    elif [ $status -eq 124 ]; then
-      echo "FAIL timed out after $limit s"
-    else
-      echo "FAIL $(grep -m 1 -E "^FAIL|ERROR|%Error|Assertion" "$logs/$name.log" || echo "exit $status, no verdict")"
-    fi
-  fi >"$logs/$name.verdict"
-  mv "$logs/$name.verdict" "$logs/$name.result"
+  [ -z "$missing" ] || echo "program or reference log missing:$missing"
 }
-
-# Report the ended tests in list order, or every test with "all"
-passed=0 failed=0 known_failed=0 next=0
-report() {
-  local name verdict
-  while [ $next -lt ${#selected[@]} ]; do
-    name=${names[${selected[$next]}]}
-    [ "${1:-}" = all ] || [ -f "$logs/$name.result" ] || return
-    verdict=$(cat "$logs/$name.result" 2>/dev/null || echo "FAIL no verdict")
-    if [[ $verdict == PASS* ]]; then
-      log "$name: PASS (${verdict#PASS }${known[$name]:+, listed as a known failure, it now passes})"
-      passed=$((passed + 1))
-    elif [ -n "${known[$name]:-}" ]; then
-      log "$name: FAIL, known issue (${known[$name]}): ${verdict#FAIL }"
-      known_failed=$((known_failed + 1))
-    else
-      log "$name: FAIL: ${verdict#FAIL }"
-      failed=$((failed + 1))
-    fi
-    next=$((next + 1))
-  done
-}
-
-# Run the tests, a few at a time
-for i in "${selected[@]}"; do
-  rm -f "$logs/${names[$i]}.result"
-done
-for i in "${selected[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  log "${names[$i]}: running${plusargs[$i]//$programs\//} ${args[$i]}"
-  run_test "$i" &
-  report
-done
-wait
-report all
-log "run time $((SECONDS - started)) s"
-[ $known_failed -eq 0 ] || log "$known_failed known issues"
-echo "$passed passed, $((failed + known_failed)) failed"
-[ $failed -eq 0 ]
+run_tests

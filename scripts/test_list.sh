@@ -1,0 +1,121 @@
+# Test list runner of the top-level and load-store unit tests, sourced by both
+
+log() { echo "[$tag] $*"; }
+
+names=() args=() selected=()
+declare -A known=()
+read_tests() {
+  local list=$1 known_list=$2 default=$3 name rest wanted count i
+  shift 3
+  while read -r name rest; do
+    [ -n "$name" ] && names+=("$name") && args+=("$rest")
+  done < <(sed 's/#.*//' "$list")
+  while read -r name rest; do
+    [ -n "$name" ] || continue
+    [ -n "$rest$default" ] || { log "ERROR: known failure $name has no reason" && exit 1; }
+    known[$name]=${rest:-$default}
+  done < <(sed 's/#.*//' "$known_list" 2>/dev/null)
+  [ $# -gt 0 ] || selected=("${!names[@]}")
+  for wanted in "$@"; do
+    count=${#selected[@]}
+    for i in "${!names[@]}"; do
+      [ "${names[$i]}" != "$wanted" ] || selected+=("$i")
+    done
+    [ ${#selected[@]} -gt "$count" ] || { log "ERROR: no test $wanted in $list" && exit 1; }
+  done
+  log "${#selected[@]} tests selected, $jobs jobs, build folder $build"
+}
+
+# Build the testbench with the Verilator options given, unless it is newer than
+# every file of SOURCES
+build_ok=0
+build_testbench() {
+  local sources=$1
+  shift
+  # shellcheck disable=SC2086
+  if [ -x "$binary" ] && [ -z "$(find $sources -newer "$binary" 2>&1)" ]; then
+    log "testbench in $build/obj is up to date"
+    build_ok=1
+    return
+  fi
+  log "building the testbench into $build/obj with $jobs jobs"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs "$jobs" --verilate-jobs "$jobs" \
+    -Mdir "$build/obj" "$@" >"$logs/build.log" 2>&1 && build_ok=1
+  [ $build_ok -eq 1 ] || { rm -f "$binary"; log "ERROR: testbench build failed, see $logs/build.log"; }
+  grep -m 10 "%Error" "$logs/build.log" | sed "s/^/[$tag]   /"
+}
+
+# Run one test and leave its verdict in NAME.result once it has ended. A
+# runner's not_ready names what the test lacks, and failure is the pattern of
+# the log line that gives the cause of a failure.
+not_ready() { :; }
+run_test() {
+  local name=${names[$1]} begin=$SECONDS lacking status
+  lacking=$(not_ready "$1")
+  if [ $build_ok -ne 1 ]; then
+    echo "FAIL testbench did not build"
+  elif [ -n "$lacking" ]; then
+    echo "FAIL $lacking"
+  else
+    [ "$YSMT_COVERAGE" != 1 ] || rm -f "$YSMT_COVERAGE_DATA/${suite}_$name.dat"
+    # shellcheck disable=SC2086
+    timeout "$limit" "$binary" +test="$name" ${plusargs[$1]:-} ${args[$1]} ${YSMT_RUN_ARGS:-} \
+      $(coverage_file "${suite}_$name") >"$logs/$name.log" 2>&1
+    status=$?
+    if [ $status -eq 0 ] && ! coverage_written "${suite}_$name" >>"$logs/$name.log"; then
+      echo "FAIL coverage data missing"
+    elif [ $status -eq 0 ] && grep -q "^PASS $name\$" "$logs/$name.log"; then
+      echo "PASS $((SECONDS - begin)) s"
+    elif [ $status -eq 124 ]; then
+      echo "FAIL timed out after $limit s"
+    else
+      echo "FAIL $(grep -m 1 -E "$failure" "$logs/$name.log" || echo "exit $status, no verdict")"
+    fi
+  fi >"$logs/$name.verdict"
+  mv "$logs/$name.verdict" "$logs/$name.result"
+}
+
+# Report the ended tests in list order, or every test with "all"
+passed=0 failed=0 known_failed=0 next=0
+report() {
+  local name verdict
+  while [ $next -lt ${#selected[@]} ]; do
+    name=${names[${selected[$next]}]}
+    [ "${1:-}" = all ] || [ -f "$logs/$name.result" ] || return
+    verdict=$(cat "$logs/$name.result" 2>/dev/null || echo "FAIL no verdict")
+    if [[ $verdict == PASS* ]]; then
+      log "$name: PASS (${verdict#PASS }${known[$name]:+, listed as a known failure, it now passes})"
+      passed=$((passed + 1))
+    elif [ -n "${known[$name]:-}" ]; then
+      log "$name: FAIL, known issue (${known[$name]}): ${verdict#FAIL }"
+      known_failed=$((known_failed + 1))
+    else
+      log "$name: FAIL: ${verdict#FAIL }"
+      failed=$((failed + 1))
+    fi
+    next=$((next + 1))
+  done
+}
+
+# Run the tests, a few at a time, and fail on a failure that is not listed
+run_tests() {
+  local i shown
+  for i in "${selected[@]}"; do
+    rm -f "$logs/${names[$i]}.result"
+  done
+  for i in "${selected[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    shown=${plusargs[$i]:-}
+    log "${names[$i]}: running${shown//${programs:-}\//} ${args[$i]}"
+    run_test "$i" &
+    report
+  done
+  wait
+  report all
+  log "run time $((SECONDS - started)) s"
+  [ $known_failed -eq 0 ] || log "$known_failed known issues"
+  echo "$passed passed, $((failed + known_failed)) failed"
+  [ $failed -eq 0 ]
+}
