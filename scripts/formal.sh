@@ -1,24 +1,9 @@
 #!/usr/bin/env bash
 # Run the formal proofs
-#
-# Usage: scripts/formal.sh [NAME[:TASK]...]
-#
-# Every formal/NAME.sby is one proof, and every task of a file with a [tasks]
-# section is one run (NAME:TASK). Runs go side by side in YSMT_JOBS slots,
-# each under a wall-clock limit of FORMAL_TIMEOUT seconds. The table gives the
-# wall-clock time and the process time that sby reports. Only PASS counts. A
-# failed or undecided proof, a time-out, a missing tool or a status line that
-# cannot be read fails the run. A bounded run must come with a cover task of
-# the same depth in its file, and an unreached cover fails that task, because
-# a bound that holds none of the events proves nothing about them. A run listed
-# in formal/known_failures.list still counts as failed in the closing line, but
-# alone it does not make the exit status non-zero, as for the top-level tests.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-if [ -z "${YSMT_JOBS:-}" ]; then
-  YSMT_JOBS=$(nproc 2>/dev/null || echo 2)
-fi
+YSMT_JOBS=${YSMT_JOBS:-$(nproc 2>/dev/null || echo 2)}
 limit=${FORMAL_TIMEOUT:-1200}
 out=build/formal
 known_list=formal/known_failures.list
@@ -26,15 +11,9 @@ known_list=formal/known_failures.list
 # Check the tools
 missing=0
 for tool in sby yosys yosys-abc yices-smt2 bitwuzla boolector timeout; do
-  if ! command -v "$tool" >/dev/null; then
-    echo "formal: $tool not found"
-    missing=1
-  fi
+  command -v "$tool" >/dev/null || { echo "formal: $tool not found" && missing=1; }
 done
-if [ $missing -ne 0 ]; then
-  echo "formal: FAILED, tools missing"
-  exit 1
-fi
+[ $missing -eq 0 ] || { echo "formal: FAILED, tools missing" && exit 1; }
 
 # List the tasks of one proof file, or nothing for a file without tasks
 tasks_of() {
@@ -64,15 +43,8 @@ option_of() {
 }
 
 # Split a run name into its file and task
-file_of() {
-  echo "formal/${1%%:*}.sby"
-}
-
-task_of() {
-  if [[ "$1" == *:* ]]; then
-    echo "${1#*:}"
-  fi
-}
+file_of() { echo "formal/${1%%:*}.sby"; }
+task_of() { [[ $1 != *:* ]] || echo "${1#*:}"; }
 
 # Collect the runs, one per task
 names=()
@@ -98,10 +70,7 @@ else
     [ -f "$file" ] && add_file "$(basename "$file" .sby)"
   done
 fi
-if [ ${#names[@]} -eq 0 ]; then
-  echo "formal: FAILED, no proofs in formal/"
-  exit 1
-fi
+[ ${#names[@]} -gt 0 ] || { echo "formal: FAILED, no proofs in formal/" && exit 1; }
 
 # Describe the mode of one run from its options and engine
 describe() {
@@ -112,16 +81,10 @@ describe() {
   depth=$(option_of "$file" "$task" depth)
   engine=$(awk '/^\[engines\]/ {s = 1; next} /^\[/ {s = 0} s && NF {sub(/^[^ ]*: */, ""); print $1, $2; exit}' "$file")
   depth=${depth:-20}
-  case "$mode" in
-    bmc) echo "bmc depth $depth" ;;
-    prove)
-      if [ "${engine%% *}" = abc ]; then
-        echo "prove by ${engine#* }"
-      else
-        echo "prove by induction depth $depth"
-      fi
-      ;;
-    cover) echo "cover depth $depth" ;;
+  case "$mode:${engine%% *}" in
+    bmc:* | cover:*) echo "$mode depth $depth" ;;
+    prove:abc) echo "prove by ${engine#* }" ;;
+    prove:*) echo "prove by induction depth $depth" ;;
     *) echo "unknown mode '$mode'" ;;
   esac
 }
@@ -196,8 +159,7 @@ done
 wait
 
 # Report every run in list order
-failed=0
-known_failed=0
+failed=0 known_failed=0
 printf '%-30s %-32s %-8s %-8s %s\n' proof mode status time cpu
 for name in "${names[@]}"; do
   base=${name//:/_}
