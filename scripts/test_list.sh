@@ -1,5 +1,6 @@
 # Test list runner of the top-level and load-store unit tests, sourced by both
 
+jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS)) started=$SECONDS
 log() { echo "[$tag] $*"; }
 
 names=() args=() selected=()

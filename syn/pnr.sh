@@ -11,13 +11,9 @@ unit=${PNR_UNIT:-}
 # their names differ from the module's (config.mk sets the module and its parameters).
 case "$unit" in
   ysmt_issue_queue) instance=u_iq0 ;;
-  ysmt_iq1 | ysmt_mq | ysmt_fq) instance=u_${unit#ysmt_} ;;
-  ysmt_free_list) instance=u_int_free_list ;;
-  ysmt_fp_free_list) instance=u_fp_free_list ;;
-  ysmt_busy_table) instance=u_int_busy_table ;;
-  ysmt_fp_busy_table) instance=u_fp_busy_table ;;
-  ysmt_partition | ysmt_rob | ysmt_rob_commit | ysmt_recovery | ysmt_replay | \
-    ysmt_checkpoint | ysmt_regs | ysmt_retire | ysmt_issue_stage | ysmt_wakeup | \
+  ysmt_free_list | ysmt_busy_table) instance=u_int_${unit#ysmt_} ;;
+  ysmt_iq1 | ysmt_mq | ysmt_fq | ysmt_fp_free_list | ysmt_fp_busy_table | ysmt_partition | ysmt_rob | ysmt_rob_commit | \
+    ysmt_recovery | ysmt_replay | ysmt_checkpoint | ysmt_regs | ysmt_retire | ysmt_issue_stage | ysmt_wakeup | \
     ysmt_dispatch | ysmt_rename | ysmt_map_table)
     instance=u_${unit#ysmt_}
     ;;
@@ -37,17 +33,15 @@ budget=${PNR_BUDGET_SDC:-$root/build/budgets/$instance.sdc}
 [ -n "$instance" ] || budget=${PNR_BUDGET_SDC:-$root/syn/pnr/flat_budget.sdc}
 
 # Check the tools and the budgets
+not_run() { echo "pnr: $unit NOT RUN: $1" && exit 1; }
 for tool in openroad yosys make; do
-  command -v "$tool" >/dev/null || { echo "pnr: $unit NOT RUN: $tool is not installed"; exit 1; }
+  command -v "$tool" >/dev/null || not_run "$tool is not installed"
 done
-[ -n "${FLOW_HOME:-}" ] || { echo "pnr: $unit NOT RUN: FLOW_HOME is not set"; exit 1; }
-if [ ! -f "$budget" ]; then
-  echo "pnr: $unit NOT RUN: no budget $budget (run syn/unit_budgets.sh on an engine run)"
-  exit 1
-fi
+[ -n "${FLOW_HOME:-}" ] || not_run "FLOW_HOME is not set"
+[ -f "$budget" ] || not_run "no budget $budget (run syn/unit_budgets.sh on an engine run)"
 mkdir -p "$out"
 
-# Run the flow in the unit folder
+# Run the flow in the unit folder, and check its reports
 run_flow() {
   (
     cd "$out"
@@ -56,6 +50,11 @@ run_flow() {
       NUM_CORES="${NUM_CORES:-4}" POST_FINAL_REPORT_TCL="$root/syn/pnr/corners.tcl" "$@"
   ) >>"$out/flow.log" 2>&1
 }
+check_reports() {
+  local check=0
+  python3 syn/pnr_check.py "$out" "$unit" || check=$?
+  [ "$status" -eq 0 ] && [ "$check" -eq 0 ]
+}
 
 # Time a finished layout again with other budgets
 # PNR_RETIME=1 keeps the placement, clock tree and routing of the last run and only
@@ -63,7 +62,7 @@ run_flow() {
 # the engine budgets. The budgets the layout was made with stay in layout_budget.sdc.
 if [ "${PNR_RETIME:-0}" = 1 ]; then
   results=$out/results/asap7/$unit/base
-  [ -f "$results/6_1_fill.odb" ] || { echo "pnr: $unit NOT RUN: no finished layout in $out"; exit 1; }
+  [ -f "$results/6_1_fill.odb" ] || not_run "no finished layout in $out"
   [ -f "$out/layout_budget.sdc" ] || cp "$out/budget.sdc" "$out/layout_budget.sdc"
   cp "$budget" "$out/budget.sdc"
   cp syn/pnr/constraints.sdc "$results/6_1_fill.sdc"
@@ -71,9 +70,7 @@ if [ "${PNR_RETIME:-0}" = 1 ]; then
   echo "pnr: $unit: timing the layout again with the budgets $budget"
   status=0
   run_flow finish || status=$?
-  check=0
-  python3 syn/pnr_check.py "$out" "$unit" || check=$?
-  [ "$status" -eq 0 ] && [ "$check" -eq 0 ]
+  check_reports
   exit
 fi
 
@@ -100,7 +97,4 @@ run_flow ${PNR_TARGET:-} || status=$?
 echo "pnr: $unit: flow ended $(date -u '+%H:%M:%S') with status $status"
 [ -z "${PNR_TARGET:-}" ] || exit "$status"
 
-# Check the reports
-check=0
-python3 syn/pnr_check.py "$out" "$unit" || check=$?
-[ "$status" -eq 0 ] && [ "$check" -eq 0 ]
+check_reports

@@ -17,18 +17,11 @@ netlist=$synth/netlist.v
 # Record a check that could not run or failed
 fail() {
   echo "gate-sim: FAIL: $1"
-  {
-    echo "netlist: $netlist"
-    echo "units at gate level: ${units:-unknown}"
-    echo "test: $test"
-    echo "status: fail"
-    echo "reason: $1"
-  } >"$report"
+  printf 'netlist: %s\nunits at gate level: %s\ntest: %s\nstatus: fail\nreason: %s\n' "$netlist" "${units:-unknown}" \
+    "$test" "$1" >"$report"
   exit 1
 }
-not_run() {
-  fail "$1"
-}
+not_run() { fail "$1"; }
 
 mkdir -p "$out/lib"
 rm -f "$report"
@@ -73,20 +66,14 @@ for unit in $units; do
   [ -n "$module" ] || fail "no module $unit in $netlist"
   [ "$(echo "$module" | wc -l)" -eq 1 ] || fail "$unit has several instances in $netlist"
 
-  # Keep a flattened unit that is newer than the netlist
-  if [ "$out/${unit}_flat.v" -nt "$netlist" ] && [ -s "$out/$unit.stat.txt" ] &&
-    [ -s "$out/${unit}_time.txt" ]; then
-    unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
-    echo "gate-sim: $unit has $unit_cells cells, flattened before"
-    gate_cells=$((gate_cells + unit_cells))
-    gate_files+="$out/${unit}_flat.v"$'\n'
-    continue
-  fi
-
-  # Copy the unit's modules out of the netlist
-  # Yosys had taken 5.7 GB and not yet read the whole engine netlist, so a unit is
-  # read alone.
-  python3 - "$netlist" "$module" "$out/${unit}_netlist.v" <<'EOT' || fail "could not copy $unit from $netlist"
+  # Keep a flattened unit that is newer than the netlist, or copy the unit's
+  # modules out of the netlist
+  flattened="flattened before"
+  if [ ! "$out/${unit}_flat.v" -nt "$netlist" ] || [ ! -s "$out/$unit.stat.txt" ] ||
+    [ ! -s "$out/${unit}_time.txt" ]; then
+    # Yosys had taken 5.7 GB and not yet read the whole engine netlist, so a unit is
+    # read alone.
+    python3 - "$netlist" "$module" "$out/${unit}_netlist.v" <<'EOT' || fail "could not copy $unit from $netlist"
 import re
 import sys
 
@@ -113,15 +100,15 @@ with open(target, "w") as out:
 print(f"gate-sim: {len(needed)} modules of {len(modules)} copied")
 EOT
 
-  # Count the cells, then flatten onto the Liberty functions
-  cat >"$out/${unit}_stat.ys" <<EOT
+    # Count the cells, then flatten onto the Liberty functions
+    cat >"$out/${unit}_stat.ys" <<EOT
 ${read_blackboxes}read_verilog -lib dv/gate/ysmt_gate_regfile.v
 read_verilog $out/${unit}_netlist.v
 hierarchy -top \\$module
 flatten
 tee -o $out/$unit.stat.txt stat
 EOT
-  cat >"$out/$unit.ys" <<EOT
+    cat >"$out/$unit.ys" <<EOT
 ${read_cells}read_verilog -lib dv/gate/ysmt_gate_regfile.v
 read_verilog $out/${unit}_netlist.v
 hierarchy -check -top \\$module
@@ -131,17 +118,19 @@ opt_clean
 rename -top $unit
 write_verilog -noattr $out/${unit}_flat.v
 EOT
-  echo "gate-sim: flattening $unit ($module) with Yosys"
-  for step in "${unit}_stat" "$unit"; do
-    /usr/bin/time -v -o "$out/${step}_time.txt" prlimit --as=$((memory_limit * 1024 * 1024)) \
-      yosys -q -l "$out/$step.log" -s "$out/$step.ys" >/dev/null 2>&1 && continue
-    step_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${step}_time.txt")
-    fail "Yosys could not flatten $unit (peak ${step_kb:-unknown} kB, $(head -1 "$out/${step}_time.txt")), see $out/$step.log"
-  done
+    echo "gate-sim: flattening $unit ($module) with Yosys"
+    for step in "${unit}_stat" "$unit"; do
+      /usr/bin/time -v -o "$out/${step}_time.txt" prlimit --as=$((memory_limit * 1024 * 1024)) \
+        yosys -q -l "$out/$step.log" -s "$out/$step.ys" >/dev/null 2>&1 && continue
+      step_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${step}_time.txt")
+      fail "Yosys could not flatten $unit (peak ${step_kb:-unknown} kB, $(head -1 "$out/${step}_time.txt")), see $out/$step.log"
+    done
+    flatten_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${unit}_time.txt")
+    flattened="flattened in at most $((flatten_kb / 1024)) MiB"
+  fi
   unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
   [ -n "$unit_cells" ] || fail "no cell count of $unit in $out/$unit.stat.txt"
-  flatten_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${unit}_time.txt")
-  echo "gate-sim: $unit has $unit_cells cells, flattened in at most $((flatten_kb / 1024)) MiB"
+  echo "gate-sim: $unit has $unit_cells cells, $flattened"
   gate_cells=$((gate_cells + unit_cells))
   gate_files+="$out/${unit}_flat.v"$'\n'
 done

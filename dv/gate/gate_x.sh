@@ -20,13 +20,8 @@ netlist=$synth/netlist.v
 fail() {
   echo "gate-x: FAIL: $1"
   {
-    echo "netlist: $netlist"
-    echo "status: fail"
-    echo "reason: $1"
-    if [ -s "$out/fields.txt" ]; then
-      echo "unknown fields at the end:"
-      sed 's/^unknown /  /' "$out/fields.txt"
-    fi
+    printf 'netlist: %s\nstatus: fail\nreason: %s\n' "$netlist" "$1"
+    [ ! -s "$out/fields.txt" ] || { echo "unknown fields at the end:" && sed 's/^unknown /  /' "$out/fields.txt"; }
   } >"$report"
   exit 1
 }
@@ -47,10 +42,7 @@ if [ "$generic" = 1 ]; then
   # so its unknown bits can differ from those of the engine netlist.
   command -v yosys >/dev/null || fail "yosys is not installed"
   mkdir -p "$synth"
-  defines=""
-  for define in ${GATE_X_DEFINES:-}; do
-    defines+=" -D $define"
-  done
+  defines=$(for define in ${GATE_X_DEFINES:-}; do printf ' -D %s' "$define"; done)
   files=$(grep -v '^+incdir' rtl/ysmt_engine.f | tr '\n' ' ')
   cat >"$synth/synth.ys" <<EOT
 read_slang -D SYNTHESIS$defines -I rtl --top ysmt_engine $files
@@ -108,11 +100,10 @@ for pair in AcceptW:fe_accept_o RedirectW:redirect_o IssueW:issue_o FlushW:flush
 done
 threads=$(grep -oE -- '-D YSMT_NUM_THREADS=[0-9]+' "$synth/synth.ys" | sed 's/.*=//')
 rob_rows=$(grep -oE -- '-D YSMT_ROB_ROWS=[0-9]+' "$synth/synth.ys" | sed 's/.*=//')
-params+=(-P "ysmt_gate_reset_tb.Threads=${threads:-4}")
-params+=(-P "ysmt_gate_reset_tb.RobRows=${rob_rows:-64}")
-params+=(-P "ysmt_gate_reset_tb.ResetCycles=$reset_cycles")
-params+=(-P "ysmt_gate_reset_tb.CheckCycles=$check_cycles")
-params+=(-P "ysmt_gate_reset_tb.KnownBy=$known_by")
+for pair in "Threads=${threads:-4}" "RobRows=${rob_rows:-64}" "ResetCycles=$reset_cycles" "CheckCycles=$check_cycles" \
+  "KnownBy=$known_by"; do
+  params+=(-P "ysmt_gate_reset_tb.$pair")
+done
 echo "gate-x: netlist $netlist, $cells cells, ${params[*]}"
 
 # Compile with the platform's cell models

@@ -7,8 +7,6 @@ source scripts/build_env.sh
 build=${YSMT_LSU_BUILD:-build/lsu}
 [ "$YSMT_COVERAGE" = 1 ] && build=${YSMT_LSU_BUILD:-build/coverage/lsu}
 logs=$build/logs binary=$build/obj/Vysmt_lsu_tb_top limit=${TEST_TIMEOUT:-600}
-jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS))
-started=$SECONDS
 tag=lsu suite=lsu failure="^ERROR|^FAIL|%Error|Assertion|watchdog"
 # shellcheck source=scripts/test_list.sh
 source scripts/test_list.sh

@@ -7,8 +7,7 @@ source scripts/build_env.sh
 build=${YSMT_BUILD:-build/top}
 [ "$YSMT_COVERAGE" = 1 ] && build=${YSMT_BUILD:-build/coverage/top}
 programs=$build/programs logs=$build/logs binary=$build/obj/Vysmt_tb_top limit=${TEST_TIMEOUT:-900}
-filelist=${YSMT_FILELIST:-rtl/ysmt_engine.f} top_opt=${YSMT_TOP_OPT:--O2} jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS))
-started=$SECONDS
+filelist=${YSMT_FILELIST:-rtl/ysmt_engine.f} top_opt=${YSMT_TOP_OPT:--O2}
 tag=run_top suite=top failure="^FAIL|ERROR|%Error|Assertion"
 # shellcheck source=scripts/test_list.sh
 source scripts/test_list.sh
