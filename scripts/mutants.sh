@@ -29,7 +29,6 @@ first_line() {
 }
 failure='^unit: .* FAILED|FAIL |^ *(MISMATCH|ERROR) |^ *[a-z_ ]*:? ?[0-9]+ passed, [1-9][0-9]* failed|[Aa]ssertion.*failed'
 
-
 # Apply one mutant to a copy of the tree and run its test there
 run_mutant() {
   local id file line old new test dir=$out/${1%%$'\t'*} begin=$SECONDS found indent list lint pid status=0 verdict

@@ -3,6 +3,8 @@
 jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS)) started=$SECONDS
 log() { echo "[$tag] $*"; }
 
+# Read the test list, its known failures and the tests named. A known failure
+# without a reason takes the default given, or stops the run without one.
 names=() args=() selected=()
 declare -A known=()
 read_tests() {
