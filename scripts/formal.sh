@@ -57,19 +57,18 @@ add_file() {
   [ $found -eq 1 ] || names+=("$name")
 }
 
-if [ $# -gt 0 ]; then
-  for name in "$@"; do
-    if [[ "$name" == *:* ]] || [ ! -f "formal/$name.sby" ]; then
-      names+=("$name")
-    else
-      add_file "$name"
-    fi
-  done
-else
+if [ $# -eq 0 ]; then
   for file in formal/*.sby; do
-    [ -f "$file" ] && add_file "$(basename "$file" .sby)"
+    [ -f "$file" ] && set -- "$@" "$(basename "$file" .sby)"
   done
 fi
+for name in "$@"; do
+  if [[ $name == *:* ]] || [ ! -f "formal/$name.sby" ]; then
+    names+=("$name")
+  else
+    add_file "$name"
+  fi
+done
 [ ${#names[@]} -gt 0 ] || { echo "formal: FAILED, no proofs in formal/" && exit 1; }
 
 # Describe the mode of one run from its options and engine
