@@ -60,23 +60,23 @@ longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============  ============  ============  ============  ============
-   Figure                              Run A         Run B         Run C         Run D         Run E         Run F         Run G
-   ==================================  ============  ============  ============  ============  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768       642,358
-   Register-file macros                23            23            23            23            23            23            23
-   Flops                               53,447        54,834        54,970        54,970        55,018        55,018        55,037
-   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921        82,998
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps        163 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps         -16 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps       1237 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps        653 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps          -16 ps
-   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0             1
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D         Run E         Run F         Run G         Run H
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768       642,358       641,259
+   Register-file macros                23            23            23            23            23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970        55,018        55,018        55,037        55,034
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921        82,998        82,852
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps        163 ps        226 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps         -16 ps        97 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps       1237 ps       1287 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps        653 ps        664 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps          -16 ps        0 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0             1             0
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s       1,768 s
-   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s
-   ==================================  ============  ============  ============  ============  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s       1,768 s       3,542 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s         1,398 s
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
@@ -101,6 +101,12 @@ Each column is one run of ``make synth-engine`` on a different design:
 * Run G adds the age guard's choice of the oldest aged thread. It misses
   3.125 ns by 16 ps on one input path, and its netlist gives the unit budgets
   of the layouts below.
+* Run H takes the admitted length of the R1 group only as a select in the
+  thread choice (below). It meets 3.125 ns before placement on every path,
+  and its netlist gives the unit budgets of the layouts made after it and is
+  the netlist of the gate-level groups. It ran beside a test run on two cores
+  and unit builds on the other cores, at a load average of 10 to 24, which is
+  why its run times are longer than those of run G.
 
 In run G the worst path runs from ``fe_group_i`` through the thread choice of
 the dispatch unit and the allowances of the partition unit to the rotating
@@ -136,11 +142,16 @@ the same in every cycle. The table gives the unit runs before and after.
 Every worst input path starts at ``fe_group_i``. After the change the worst
 slack of the unit is on the path from ``fe_group_i`` to ``r1_store_o``, whose
 logic did not change (799 ps before). These are unit runs with flat budgets,
-not the engine run. Run G measured the design before the change, and no
-engine run has measured the design after it, so whether the gain closes the
-16 ps miss of run G is not known. The mapping alone moves such paths
-by tens of picoseconds: dropping the equal-age flops alone, with no other
-change, gave 726 ps to ``rotate_q`` in the same unit run.
+not the engine run. The mapping alone moves such paths by tens of
+picoseconds: dropping the equal-age flops alone, with no other change, gave
+726 ps to ``rotate_q`` in the same unit run.
+
+Engine run H measured the changed design. It meets 3.125 ns before placement
+with 97 ps of slack on its worst path, which still starts at ``fe_group_i``
+and now ends at the thread register of the choice (``sel_thread_q``) instead
+of ``rotate_q``. Its worst register path, 226 ps, runs from
+``mode_static_q`` of the registers to the same thread register. No endpoint
+of the 5,000 worst fails.
 
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
 so Yosys had well under one core. Run D had a lightly loaded machine, run E
