@@ -1025,6 +1025,12 @@ The runs are now kept short in these ways:
   ``YSMT_UNIT_SPLIT`` in ``scripts/build_env.sh``). The rename model takes 100
   CPU seconds to compile at ``-O1`` and 63 at ``-O0``, but its full
   configuration then runs in 12 s instead of 101 s.
+* The load-store unit testbench is compiled like the unit models, at ``-O1``
+  in small files. At ``-O2`` its testbench classes came out as one C++ file
+  that one core compiled for about 14 minutes on a loaded machine, in the
+  coverage build and again in the design run of ``make mutants``. At ``-O1``
+  the build and four tests took 220 s with two jobs on a loaded machine, and
+  the tests ran as fast as before.
 * Each row builds with one job, and ``MUTANTS_JOBS`` rows run side by side.
 * Each row runs the shortest test that kills it (Test of each row).
 * The load-store unit model of the design run and of the rows is written as one

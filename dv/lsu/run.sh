@@ -19,7 +19,7 @@ read_tests dv/lsu/tests.list dv/lsu/known_failures.list "" "$@"
 sources="$(grep -E '\.sv$' rtl/lsu/ysmt_lsu.f) $(ls dv/lsu/tb/*.sv dv/lsu/tb/*.svh) $(cat dv/lsu/props/ysmt_lsu_props.f)"
 # shellcheck disable=SC2086
 build_testbench "rtl/lsu/ysmt_lsu.f dv/lsu/props/ysmt_lsu_props.f $sources rtl/ysmt_assert.svh" --timescale 1ns/1ps \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --top-module ysmt_lsu_tb_top ${YSMT_VERILATOR_ARGS:-} $YSMT_COVERAGE_FLAGS \
+  -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT OPT_GLOBAL=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT --top-module ysmt_lsu_tb_top ${YSMT_VERILATOR_ARGS:-} $YSMT_COVERAGE_FLAGS \
   +incdir+rtl +incdir+dv/lsu/tb -f rtl/lsu/ysmt_lsu.f -f dv/lsu/props/ysmt_lsu_props.f dv/lsu/tb/ysmt_lsu_tb_pkg.sv \
   dv/lsu/tb/ysmt_lsu_tb_top.sv
 run_tests
