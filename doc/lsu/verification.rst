@@ -330,6 +330,38 @@ pattern (``careful_store``, ``reads_twice``, ``writer``, ``fence_mix``,
 ``partial``, ``stream``, ``seq_sd``, ``subword``, ``miss_loads``,
 ``hit_loads``, ``forward``).
 
+Progress of parked loads
+------------------------
+
+The testbench cannot see a parked load that executes again and parks once
+more, because such a load gets no status. The checker
+``dv/lsu/props/ysmt_lsu_props_progress.sv`` is therefore bound into the block
+and reads the load entries. Its assertion ``ParkedLoadProgress`` runs in every
+test of the list and checks the 40-cycle bound of the interface chapter with
+this reading:
+
+* A parked load is ready in a cycle when its reason has cleared at the start
+  of that cycle, as the table "Park reasons" gives it. The checker evaluates
+  the fence and careful reasons itself from the store-queue and load-queue
+  entries and ``careful_o``, and takes the ``woken`` flag of the entry for the
+  miss, busy and overlap reasons. A load that parked in M is not ready in its
+  W cycle, so the earliest ready cycle is W+1.
+* The oldest ready load of a thread is its ready parked load nearest the head
+  of its load queue, which is the one that the pick takes first.
+* The count starts in the first cycle in which a load is the oldest ready
+  load of its thread, and the load must enter A from its entry by the 40th
+  cycle after that one. The count ends when the load enters A, and without a
+  check when the load stops being ready (careful mode can come back) or an
+  older load of the thread becomes ready, which then goes first.
+
+At the end of each test the checker prints the longest count and, for
+comparison, the longest time from the first ready cycle of any load to its
+entry into A. The second figure has no bound, because a load that becomes
+ready behind an older ready load of its thread waits for the older load's turn
+as well. Over the whole list the longest count was 34 cycles
+(``random_aliasing``), and the longest time from ready to A was 356 cycles
+(``target_progress``).
+
 Formal proofs
 -------------
 
@@ -367,45 +399,47 @@ without it, the checker holds the concurrent twin, and
 
 .. table:: LSU properties and their twins
 
-   ==================================================  ========================  =======================
-   Property                                            Checker                   Concurrent twin
-   ==================================================  ========================  =======================
-   Dispatch allocates only free entries                ``ysmt_lsu_props_alloc``  ``AllocIntoFree``
-   Exactly the dispatched slots that no flush of the   ``ysmt_lsu_props_alloc``  ``AllocExact``
+   ==================================================  ============================  =======================
+   Property                                            Checker                       Concurrent twin
+   ==================================================  ============================  =======================
+   Dispatch allocates only free entries                ``ysmt_lsu_props_alloc``      ``AllocIntoFree``
+   Exactly the dispatched slots that no flush of the   ``ysmt_lsu_props_alloc``      ``AllocExact``
    cycle kills are allocated
-   The valid entries of both queues are exactly the    ``ysmt_lsu_props_alloc``  ``QueueExact``
+   The valid entries of both queues are exactly the    ``ysmt_lsu_props_alloc``      ``QueueExact``
    expected ones
-   Exactly the committed loads, the performed stores   ``ysmt_lsu_props_alloc``  ``FreeExact``
+   Exactly the committed loads, the performed stores   ``ysmt_lsu_props_alloc``      ``FreeExact``
    from the head in order and the killed entries are
    freed, and exactly the next stores are committed
-   A committed store is freed only by its release      ``ysmt_lsu_props_alloc``  ``CommittedNotKilled``
-   ``release_o`` counts exactly the entries released   ``ysmt_lsu_props_alloc``  ``ReleaseExact``
+   A committed store is freed only by its release      ``ysmt_lsu_props_alloc``      ``CommittedNotKilled``
+   ``release_o`` counts exactly the entries released   ``ysmt_lsu_props_alloc``      ``ReleaseExact``
    in the previous cycle
-   Heads, commit pointer and tails are the expected    ``ysmt_lsu_props_alloc``  ``PointersExact``
+   Heads, commit pointer and tails are the expected    ``ysmt_lsu_props_alloc``      ``PointersExact``
    ones, and a flush rewinds a tail to its first
    killed entry
-   A write is presented in exactly the cycles that     ``ysmt_lsu_props_drain``  ``DrainWhenReady``
+   A write is presented in exactly the cycles that     ``ysmt_lsu_props_drain``      ``DrainWhenReady``
    begin with a ready store
-   A write carries the oldest ready store of its       ``ysmt_lsu_props_drain``  ``DrainInOrder``
+   A write carries the oldest ready store of its       ``ysmt_lsu_props_drain``      ``DrainInOrder``
    thread and the run of waiting stores to its word
    that follows it, leaves no older unperformed store
    to the word behind, takes each byte from the
    youngest store, and every committed fence passes
    exactly when its older stores are performed
-   Only a Done or Error answer performs the stores of  ``ysmt_lsu_props_drain``  ``DrainAnswer``
+   Only a Done or Error answer performs the stores of  ``ysmt_lsu_props_drain``      ``DrainAnswer``
    a write, and an Error pulses ``write_error_o`` of
    the thread in the next cycle
-   A thread with a ready store waits at most three     ``ysmt_lsu_props_drain``  ``DrainRoundRobin``
+   A thread with a ready store waits at most three     ``ysmt_lsu_props_drain``      ``DrainRoundRobin``
    cycles (one less than the threads)
-   The stores to one word change state in program      ``ysmt_lsu_props_drain``  ``StoreQueueState``
+   The stores to one word change state in program      ``ysmt_lsu_props_drain``      ``StoreQueueState``
    order, and the age and same-word matrices are
    right (assumed by ``lsu_drain``)
-   At most one ``slot_req_o`` in any eight cycles      ``ysmt_lsu_props_slot``   ``SlotRequestSpaced``
-   ``slot_req_o`` follows the counter rule of the      ``ysmt_lsu_props_slot``   ``SlotRequestExact``
+   At most one ``slot_req_o`` in any eight cycles      ``ysmt_lsu_props_slot``       ``SlotRequestSpaced``
+   ``slot_req_o`` follows the counter rule of the      ``ysmt_lsu_props_slot``       ``SlotRequestExact``
    interface chapter
-   A ready parked load is picked in every cycle        ``ysmt_lsu_props_slot``   ``ReplayInFreeCycle``
+   A ready parked load is picked in every cycle        ``ysmt_lsu_props_slot``       ``ReplayInFreeCycle``
    without a load on the port
-   ==================================================  ========================  =======================
+   The oldest ready parked load of a thread enters A   ``ysmt_lsu_props_progress``   ``ParkedLoadProgress``
+   within 40 cycles (simulation only, no proof)
+   ==================================================  ============================  =======================
 
 Allocation
 ~~~~~~~~~~
@@ -486,10 +520,10 @@ Two slot requests eight cycles apart                   ``lsu_slot_request:reach`
 =====================================================  ===========================  ====
 
 Not proved: the store queue and the load queue as a whole, the pipelines, the
-forwarding and ordering checks, the 40-cycle bound of the parked loads, and any
-property at the full size. The full store queue with the allocation unit and
-the drain was tried as one bounded proof, and it had not finished its fourth
-step after five minutes.
+forwarding and ordering checks, the 40-cycle bound of the parked loads (checked
+in simulation only), and any property at the full size. The full store queue
+with the allocation unit and the drain was tried as one bounded proof, and it
+had not finished its fourth step after five minutes.
 
 Results
 -------
@@ -516,8 +550,9 @@ all 44 after it.
    Load-port slots taken by parked loads        1 in 8      1 in 17.0 (220 of 3,744     ``l7_isolation_parked_loads``
                                                 at most     cycles)
    Conflict answers caused for another thread   0           0                           ``l7_isolation_parked_loads``
-   Oldest ready parked load enters A            40 cycles   31 cycles                   ``target_progress``
-                                                at most
+   Oldest ready parked load enters A            40 cycles   31 cycles from the fill;    ``target_progress``
+                                                at most     34 cycles at most in the    ``ParkedLoadProgress`` in
+                                                            whole list                  every test
    A thread refetched again and again           Completes   600 micro-ops, 71 refetch   ``target_refetch_progress``
    completes its program                                    flushes
    ===========================================  ==========  ==========================  ==================================

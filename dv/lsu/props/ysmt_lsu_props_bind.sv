@@ -47,3 +47,16 @@ bind ysmt_lsu_load_queue ysmt_lsu_props_slot u_props_slot (
     .replay_valid_i(replay_o.valid),
     .slot_req_i    (slot_req_o)
 );
+
+// The progress checker reads the load entries through the load queue instance
+bind ysmt_lsu ysmt_lsu_props_progress u_props_progress (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lq_entries_i(u_load_queue.entries_q),
+    .lq_head_i   (lq_head),
+    .sq_entries_i(sq_entries),
+    .careful_i   (careful_o),
+    .mark_i      (load_mark),
+    .replay_i    (replay),
+    .port_busy_i (load_i.valid)
+);
