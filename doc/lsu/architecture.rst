@@ -49,9 +49,13 @@ Units
 
 Every module includes ``ysmt_assert.svh`` and checks its own handshakes and
 invariants with the assertion macros. The checks of the core's preconditions
-(dispatch into free entries, loads and stores for live entries, supported
-instructions, a free cycle after a slot request, commit of completed entries
-only) are placed in the unit that sees the input.
+(dispatch into free entries, the span of sequence numbers, loads and stores for
+live entries, supported instructions, a free cycle after a slot request, commit
+of completed entries only, a fence committed after its dispatch) are placed in
+the unit that sees the input. The top checks that a load or store commits only
+after a completion without exception or refetch, because it alone sees the
+completions and the commits. It finds the entry of a completion by its
+sequence number.
 
 Internal interfaces
 -------------------

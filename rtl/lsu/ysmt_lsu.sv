@@ -261,6 +261,71 @@ module ysmt_lsu
   `YSMT_ASSERT(LoadForOwnEntry, load_i.valid |-> load_entry_ok)
   `YSMT_ASSERT(StoreForOwnEntry, store_i.valid |-> store_entry_ok)
 
+  // Record the loads and stores whose completion carried no exception and no refetch
+  // A completion names its micro-op by sequence number, which is unique among the uncommitted
+  // entries of its thread.
+  lq_vec_t [NumThreads-1:0] load_clean_q;
+  sq_vec_t [NumThreads-1:0] store_clean_q;
+
+  // The check reads a few fields of the completion
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clean_for(lsu_cpl_t completion, thread_t thread, seq_t seq);
+    return completion.valid && completion.thread == thread && !completion.exception &&
+        !completion.refetch && completion.seq == seq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_clean_q  <= '0;
+      store_clean_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        for (int entry = 0; entry < LqEntries; entry++) begin
+          if (lq_alloc[thread][entry]) begin
+            load_clean_q[thread][entry] <= 1'b0;
+          end else if (lq_valid[thread][entry] && (clean_for(
+                  load_cpl_o, ThreadW'(thread), lq_seq[thread][entry]
+              ) || clean_for(
+                  late_cpl_o, ThreadW'(thread), lq_seq[thread][entry]
+              ))) begin
+            load_clean_q[thread][entry] <= 1'b1;
+          end
+        end
+        for (int entry = 0; entry < SqEntries; entry++) begin
+          if (sq_alloc[thread][entry]) begin
+            store_clean_q[thread][entry] <= 1'b0;
+          end else if (sq_valid[thread][entry] && !sq_entries[thread][entry].fence &&
+                       !sq_committed[thread][entry] &&
+                       clean_for(
+                  store_cpl_o, ThreadW'(thread), sq_seq[thread][entry]
+              )) begin
+            store_clean_q[thread][entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Commit a load or store only from the cycle after such a completion
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_commit
+    logic [CommitCountW-1:0] loads;
+
+    assign loads = commit_i.valid && commit_i.thread == ThreadW'(thread) ? commit_i.loads : '0;
+
+    for (genvar entry = 0; entry < LqEntries; entry++) begin : gen_load
+      `YSMT_ASSERT(CommitLoadClean,
+                   32'(lq_offset(
+                       lq_entry_t'(entry), lq_head[thread][LqEntryW-1:0]
+                   )) < 32'(loads) |-> load_clean_q[thread][entry])
+    end
+    for (genvar entry = 0; entry < SqEntries; entry++) begin : gen_store
+      `YSMT_ASSERT(CommitStoreClean,
+                   sq_commit[thread][entry] && !sq_entries[thread][entry].fence |->
+                   store_clean_q[thread][entry])
+    end
+  end
+
   // Only the supported loads and stores are presented
   logic load_supported;
   logic store_supported;

@@ -236,7 +236,59 @@ module ysmt_lsu_alloc
     end
   end
 
+  // Check each dispatched slot against the thread's uncommitted entries and the slots before it
+  // A slot is younger than all of them, so every distance must lie between 1 and 255.
+  logic dispatch_span_ok;
+  logic dispatch_fence_ok;
+
+  function automatic logic seq_within(seq_t older, seq_t younger);
+    return 32'(seq_t'(younger - older)) - 1 < SeqHalf - 1;
+  endfunction
+
+  always_comb begin
+    thread_t thread;
+    seq_t seq;
+    thread = dispatch_i.thread;
+    dispatch_span_ok = 1'b1;
+    dispatch_fence_ok = 1'b1;
+    for (int slot = 0; slot < DispatchWidth; slot++) begin
+      seq = dispatch_i.slot[slot].seq;
+      if (slot_load[slot] || slot_store[slot]) begin
+        for (int entry = 0; entry < LqEntries; entry++) begin
+          if (lq_valid_i[thread][entry] && !lq_kill[thread][entry] && !seq_within(
+                  lq_seq_i[thread][entry], seq
+              )) begin
+            dispatch_span_ok = 1'b0;
+          end
+        end
+        for (int entry = 0; entry < SqEntries; entry++) begin
+          if (sq_valid_i[thread][entry] && !sq_committed_i[thread][entry] &&
+              !sq_kill[thread][entry] && !seq_within(
+                  sq_seq_i[thread][entry], seq
+              )) begin
+            dispatch_span_ok = 1'b0;
+          end
+        end
+        for (int other = 0; other < slot; other++) begin
+          if ((slot_load[other] || slot_store[other]) && !seq_within(
+                  dispatch_i.slot[other].seq, seq
+              )) begin
+            dispatch_span_ok = 1'b0;
+          end
+        end
+      end
+
+      // A fence commits from the cycle after its dispatch, so its entry is not committed now
+      if (slot_store[slot] && dispatch_i.slot[slot].kind == MemFence &&
+          sq_commit_o[thread][dispatch_i.slot[slot].sq_idx[SqEntryW-1:0]]) begin
+        dispatch_fence_ok = 1'b0;
+      end
+    end
+  end
+
   `YSMT_ASSERT(DispatchIntoFreeEntry, dispatch_i.valid |-> dispatch_free_ok)
+  `YSMT_ASSERT(DispatchSeqSpan, dispatch_i.valid |-> dispatch_span_ok)
+  `YSMT_ASSERT(FenceCommitAfterDispatch, dispatch_i.valid |-> dispatch_fence_ok)
   `YSMT_ASSERT(DispatchAtTail,
                dispatch_i.valid && !flush_i[dispatch_i.thread].valid |-> dispatch_order_ok)
   `YSMT_ASSERT(DispatchSlotsPrefix, dispatch_i.valid |-> dispatch_prefix_ok)
