@@ -354,6 +354,11 @@ this reading:
   check when the load stops being ready (careful mode can come back) or an
   older load of the thread becomes ready, which then goes first.
 
+By design the count stays within 34 cycles when the core presents a load in
+every cycle it may. Eight busy cycles fill the slot-request count, the request
+frees the second cycle after it, and each of the three other threads can take
+one such slot first, eight cycles apart.
+
 At the end of each test the checker prints the longest count and, for
 comparison, the longest time from the first ready cycle of any load to its
 entry into A. The second figure has no bound, because a load that becomes
