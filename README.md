@@ -189,7 +189,8 @@ layout, the replay model, the verification plan and the design review table.
 | Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
-| Worst slack of the whole engine before placement, 642,358 cells (run G, the age guard choosing the oldest aged thread) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register (`MODE` register through the partition to the same pointer) | `make synth-engine` (run G) |
+| Worst slack of the whole engine before placement, 641,259 cells (run H, the current design) | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
+| Worst slack of the whole engine before placement, 642,358 cells (run G, before the thread choice took the admitted length only as a select) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register | `make synth-engine` (run G) |
 | Layouts of `ysmt_partition` (18,909 cells), `ysmt_recovery` (12,868) and `ysmt_retire` (5,441) at full size with budgets from engine run G | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all three pass: worst setup 14 ps WC (partition), worst hold 6 ps BC (recovery), 0 DRC | `PNR_UNIT=<unit> make pnr` |
 | Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
 | Layout of `ysmt_wakeup` at full size (1,736 cells, 231 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 307 ps WC and 307 ps BC, hold 59 ps WC and 26 ps BC, 0 DRC, 42 min | `PNR_UNIT=ysmt_wakeup make pnr` |
@@ -216,16 +217,12 @@ are listed in `dv/tests/known_failures.list` and below.
   tables, the registers and the issue stage are not laid out yet. The map
   table is over 40,000 cells and has no reduced size yet. See
   doc/synthesis.rst, Layout.
-- Engine run G (`make synth-engine`, doc/synthesis.rst) misses 3.125 ns before
-  placement by 16 ps on one input path, from `fe_group_i` through the thread
-  choice of the dispatch unit and the allowances of the partition unit to the
-  rotating pointer (`rotate_q`). The thread choice was then changed to take
-  the admitted length of the R1 group only as a select, which took that path
-  of the dispatch unit from 788 ps to 1156 ps of slack in its unit run with
-  flat budgets (`make synth-ysmt_dispatch`). No engine run has measured the
-  changed design, so whether the miss is closed is not known. Every figure is
-  before placement: ideal clock, no wires, the slow corner only, hold not
-  checked.
+- Engine run H (`make synth-engine`, doc/synthesis.rst) meets 3.125 ns before
+  placement with 97 ps of slack, after run G had missed by 16 ps on the input
+  path through the thread choice. Every engine figure is before placement:
+  ideal clock, no wires, the slow corner only, hold not checked. The layouts
+  below were made with run G budgets, and no layout has used the run H
+  budgets yet.
 - The netlist of the gate-level checks is that of run F, from before the age
   guard chose the oldest aged thread. Run G was not simulated at gate level,
   because its layouts had the machine.
