@@ -701,8 +701,12 @@ follows the net through the hierarchy to the leaf pins outside the unit:
 
 The bits of a port are folded into one budget, the latest arrival and the
 earliest setup requirement of any bit, and one fragment per unit instance is
-written to ``build/budgets/<instance>.sdc``. The fragments are generated and are
-not committed. A port with no timed path in the engine (a constant or an
+written to ``build/budgets/<instance>.sdc``. With ``BUDGETS_RUN`` set to the
+name of the engine run, the script also keeps the fragments in
+``syn/budgets``, each with a first line that names the run, so that a layout
+can start without an engine run of its own. ``make pnr`` takes the fragment
+of ``build/budgets`` when there is one and that of ``syn/budgets`` otherwise.
+The fragments in ``syn/budgets`` are generated from engine run H. A port with no timed path in the engine (a constant or an
 unloaded output) is listed as a comment and left unconstrained. The SDC of the
 layout reads the fragment of its unit (IQ0 takes the budgets of ``u_iq0``, the
 free list those of the integer free list).

@@ -27,9 +27,11 @@ case "$unit" in
     ;;
 esac
 
-# Take the flat budgets for a unit of the LSU, which has no engine run
+# Take the budgets of the last engine run, or the flat budgets for a unit of the LSU
 out=$root/build/pnr/$unit
-budget=${PNR_BUDGET_SDC:-$root/build/budgets/$instance.sdc}
+budget=$root/build/budgets/$instance.sdc
+[ -f "$budget" ] || budget=$root/syn/budgets/$instance.sdc
+budget=${PNR_BUDGET_SDC:-$budget}
 [ -n "$instance" ] || budget=${PNR_BUDGET_SDC:-$root/syn/pnr/flat_budget.sdc}
 
 # Check the tools and the budgets
