@@ -27,6 +27,11 @@ class tb_cache;
   size_e        external_size;
   xlen_t        external_data;
 
+  // Write answers, fills and invalidations that a directed scene places, by cycle
+  cache_answer_e placed_write[int unsigned];
+  line_addr_t    placed_fill[int unsigned];
+  line_addr_t    placed_inval[int unsigned];
+
   // Answers of the cycle being built, presented in the next cycle
   dc_read_resp_t  read_resp_next;
   dc_write_resp_t write_resp_next;
@@ -187,6 +192,13 @@ class tb_cache;
     else if (!line_present(line) || chance(write_miss_pct)) answer = CacheMiss;
     else answer = CacheDone;
     write_resp_next.valid = 1'b1;
+    // Take a placed answer as it is, because the scene also places its fill
+    if (placed_write.exists(now)) begin
+      answer = placed_write[now];
+      write_resp_next.answer = answer;
+      if (answer == CacheMiss) write_misses++;
+      return answer;
+    end
     write_resp_next.answer = answer;
     case (answer)
       CacheDone: write_done++;
@@ -208,7 +220,7 @@ class tb_cache;
   function void plan_next(int unsigned now, bit quiet);
     int unsigned pick;
     fill_now = '0;
-    for (int i = 0; i < fill_cycle.size(); i++) begin
+    for (int i = 0; i < fill_cycle.size() && !placed_fill.exists(now + 1); i++) begin
       if (fill_cycle[i] <= now + 1) begin
         fill_now.valid = 1'b1;
         fill_now.line = fill_line[i];
@@ -216,6 +228,14 @@ class tb_cache;
         fill_line.delete(i);
         break;
       end
+    end
+    if (placed_fill.exists(now + 1)) begin
+      fill_now.valid = 1'b1;
+      fill_now.line = placed_fill[now + 1];
+    end
+    if (placed_inval.exists(now + 1)) begin
+      inval_next = 1'b1;
+      inval_next_line = placed_inval[now + 1];
     end
     external_next = 1'b0;
     if (!inval_next && !quiet && chance_permille(external_permille)) begin

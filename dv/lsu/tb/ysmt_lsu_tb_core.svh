@@ -28,6 +28,11 @@ class tb_thread;
   bit          reported[int unsigned];
   bit          young_flush_pending;
 
+  // Flushes placed by a directed scene
+  bit          hold_refetch_flush;
+  int unsigned mispredict_at;
+  int unsigned mispredict_first;
+
   // Figures
   int unsigned committed_ops, refetches, traps, mispredicts, late_completions, conflicts;
   int unsigned last_late_exec;
@@ -36,6 +41,7 @@ class tb_thread;
     this.id = id;
     seq_next = seq_t'(rand_below(512));
     last_late_exec = 0;
+    mispredict_at = Never;
   endfunction
 
   function bit done();
@@ -62,6 +68,9 @@ class tb_core;
   dc_write_req_t write_req[int unsigned];
   bit          slot_at[int unsigned];
   int unsigned last_slot_req;
+
+  // Directed scenes place the held ops, the commits and the flushes
+  bit          directed;
 
   // Dispatch and present at once, for an access in the first cycle after a reset
   bit          eager;
@@ -345,7 +354,12 @@ class tb_core;
         threads[t].next = threads[t].head;
         threads[t].traps++;
         count++;
-      end else if (op.completed && op.refetch) begin
+      end else if (threads[t].mispredict_at == now + 1) begin
+        flush(threads[t], threads[t].mispredict_first, 1'b0, 1'b0, now);
+        threads[t].mispredict_at = Never;
+        threads[t].mispredicts++;
+        count++;
+      end else if (op.completed && op.refetch && !threads[t].hold_refetch_flush) begin
         flush(threads[t], threads[t].head, chance(flush_all_pct), 1'b0, now);
         threads[t].refetches++;
         count++;
@@ -360,7 +374,7 @@ class tb_core;
       end else if (chance_permille(mispredict_permille)) begin
         if (chance(flush_all_pct)) first = threads[t].head;
         else first = rand_range(threads[t].head, threads[t].next);
-        flush(threads[t], first, first == threads[t].head && chance(50), threads[t].pattern != "litmus", now);
+        flush(threads[t], first, first == threads[t].head && chance(50), threads[t].pattern != "litmus" && threads[t].pattern != "directed", now);
         threads[t].mispredicts++;
         count++;
       end
@@ -378,6 +392,12 @@ class tb_core;
     commit_next = '0;
     if (!chance(commit_pct)) return;
     start = rand_below(NumThreads);
+    if (directed) begin
+      // Serve first the thread whose commit a scene placed in the next cycle
+      foreach (threads[u])
+        for (int unsigned i = threads[u].head; i < threads[u].next; i++)
+          if (threads[u].prog[i].commit_at == now + 1) start = u;
+    end
     for (int n = 0; n < NumThreads; n++) begin
       t = (start + n) % NumThreads;
       thread = threads[t];
@@ -386,7 +406,7 @@ class tb_core;
       stores = 0;
       while (thread.head < thread.next) begin
         op = thread.prog[thread.head];
-        if (!op.completed || op.exception || op.refetch || op.killed) break;
+        if (!op.completed || op.exception || op.refetch || op.killed || op.commit_at > now + 1) break;
         if (op.is_load() && loads == CommitWidth) break;
         if (!op.is_load() && stores == CommitWidth) break;
         if ((loads + stores) > 0 && chance(commit_cut_pct)) break;
@@ -473,10 +493,39 @@ class tb_core;
     end
   endfunction
 
+  // Op that a directed scene placed on the load or the store port in cycle when
+  function tb_op placed_op(bit load, int unsigned when);
+    foreach (threads[t])
+      for (int unsigned i = threads[t].head; i < threads[t].next; i++)
+        if (threads[t].prog[i].present_at == when && threads[t].prog[i].is_load() == load) return threads[t].prog[i];
+    return null;
+  endfunction
+
+  function void present_load(tb_op op, int unsigned now);
+    op.in_port = 1'b1;
+    op.presentations++;
+    op.present_cycle = now + 1;
+    load_at[now + 1] = op;
+    loads_presented++;
+    load_next = '{valid: 1'b1, thread: thread_t'(op.thread), seq: op.seq, rob_idx: op.rob_idx,
+                  lq_idx: op.lq_idx, sq_idx: op.sq_idx, dst_class: op.dst_class, dst: op.dst,
+                  insn: op.insn, base: op.base};
+  endfunction
+
+  function void present_store(tb_op op, int unsigned now);
+    op.presentations++;
+    op.present_cycle = now + 1;
+    store_at[now + 1] = op;
+    stores_presented++;
+    store_next = '{valid: 1'b1, thread: thread_t'(op.thread), seq: op.seq, rob_idx: op.rob_idx,
+                   lq_idx: op.lq_idx, sq_idx: op.sq_idx, insn: op.insn, base: op.base, data: op.data};
+  endfunction
+
   // Decide the load and the store presented in the next cycle
   function void decide_ports(int unsigned now);
     tb_op candidates[$];
     tb_op op;
+    tb_op placed;
     bit blocked;
     load_next = '0;
     store_next = '0;
@@ -484,37 +533,38 @@ class tb_core;
     foreach (threads[t]) begin
       for (int unsigned i = threads[t].head; i < threads[t].next; i++) begin
         op = threads[t].prog[i];
-        if (op.is_load() && !op.in_port && !op.parked && !op.completed && op.ready_cycle <= now + 1)
+        if (op.is_load() && !op.in_port && !op.parked && !op.completed && op.ready_cycle <= now + 1 &&
+            !(directed && (op.hold || op.present_at != Never)))
           candidates.push_back(op);
       end
     end
-    if (candidates.size() > 0 && blocked) slots_blocked++;
-    if (candidates.size() > 0 && !blocked && (eager_load || chance(load_port_pct))) begin
-      op = eager_load || chance(oldest_first_pct) ? candidates[0] : candidates[rand_below(candidates.size())];
-      op.in_port = 1'b1;
-      op.presentations++;
-      op.present_cycle = now + 1;
-      load_at[now + 1] = op;
-      loads_presented++;
-      load_next = '{valid: 1'b1, thread: thread_t'(op.thread), seq: op.seq, rob_idx: op.rob_idx,
-                    lq_idx: op.lq_idx, sq_idx: op.sq_idx, dst_class: op.dst_class, dst: op.dst,
-                    insn: op.insn, base: op.base};
+    placed = directed ? placed_op(1'b1, now + 1) : null;
+    if (placed != null) begin
+      if (blocked || placed.in_port || placed.parked || placed.completed || placed.ready_cycle > now + 1)
+        ref_model.error(now, $sformatf("the scene cannot present load %s in cycle %0d", placed.name(), now + 1));
+      else present_load(placed, now);
+    end else begin
+      if (candidates.size() > 0 && blocked) slots_blocked++;
+      if (candidates.size() > 0 && !blocked && (eager_load || chance(load_port_pct)))
+        present_load(eager_load || chance(oldest_first_pct) ? candidates[0] : candidates[rand_below(candidates.size())],
+                     now);
     end
     candidates.delete();
     foreach (threads[t]) begin
       for (int unsigned i = threads[t].head; i < threads[t].next; i++) begin
         op = threads[t].prog[i];
-        if (op.is_store() && op.presentations == 0 && op.ready_cycle <= now + 1) candidates.push_back(op);
+        if (op.is_store() && op.presentations == 0 && op.ready_cycle <= now + 1 &&
+            !(directed && (op.hold || op.present_at != Never)))
+          candidates.push_back(op);
       end
     end
-    if (candidates.size() > 0 && chance(store_port_pct)) begin
-      op = chance(oldest_first_pct) ? candidates[0] : candidates[rand_below(candidates.size())];
-      op.presentations++;
-      op.present_cycle = now + 1;
-      store_at[now + 1] = op;
-      stores_presented++;
-      store_next = '{valid: 1'b1, thread: thread_t'(op.thread), seq: op.seq, rob_idx: op.rob_idx,
-                     lq_idx: op.lq_idx, sq_idx: op.sq_idx, insn: op.insn, base: op.base, data: op.data};
+    placed = directed ? placed_op(1'b0, now + 1) : null;
+    if (placed != null) begin
+      if (!placed.is_store() || placed.presentations != 0 || placed.ready_cycle > now + 1)
+        ref_model.error(now, $sformatf("the scene cannot present store %s in cycle %0d", placed.name(), now + 1));
+      else present_store(placed, now);
+    end else if (candidates.size() > 0 && chance(store_port_pct)) begin
+      present_store(chance(oldest_first_pct) ? candidates[0] : candidates[rand_below(candidates.size())], now);
     end
   endfunction
 
@@ -941,7 +991,7 @@ class tb_core;
     tb_thread thread;
     if (!dispatch_next.valid || !chance(dispatch_flush_pct)) return;
     thread = threads[dispatch_next.thread];
-    if (thread.flushed_now || thread.pattern == "litmus") return;
+    if (thread.flushed_now || thread.pattern == "litmus" || thread.pattern == "directed") return;
     flush(thread, rand_range(thread.head, thread.next - 1), 1'b0, 1'b1, now);
     thread.mispredicts++;
     ev_flush_dispatch = 1'b1;

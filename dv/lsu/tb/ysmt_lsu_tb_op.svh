@@ -70,6 +70,11 @@ class tb_op;
   int unsigned wait_since;
   int unsigned ready_from;
 
+  // Placement by a directed scene: held ops go on their port only in cycle present_at
+  bit          hold;
+  int unsigned present_at;
+  int unsigned commit_at;
+
   function new(int unsigned thread, int unsigned index);
     this.thread = thread;
     this.index = index;
@@ -79,6 +84,7 @@ class tb_op;
     wake_cycle = Never;
     last_write = Never;
     perform_cycle = Never;
+    present_at = Never;
   endfunction
 
   function bit is_load();
@@ -130,5 +136,6 @@ function automatic tb_op clone_op(tb_op from);
   op.dst = from.dst;
   op.delay = from.delay;
   op.store_serial = from.store_serial;
+  op.hold = from.hold;
   return op;
 endfunction

@@ -131,5 +131,6 @@ package ysmt_lsu_tb_pkg;
   `include "ysmt_lsu_tb_cache.svh"
   `include "ysmt_lsu_tb_ref.svh"
   `include "ysmt_lsu_tb_core.svh"
+  `include "ysmt_lsu_tb_directed.svh"
 
 endpackage

@@ -63,6 +63,7 @@ module ysmt_lsu_tb_top;
   tb_cache     cache;
   tb_ref       ref_model;
   tb_core      core;
+  tb_directed  directed;
   string       test_name;
   string       mode;
   int unsigned seed;
@@ -72,6 +73,7 @@ module ysmt_lsu_tb_top;
   int unsigned last_progress;
   int unsigned committed_before;
   bit          finishing;
+  bit          scenes_done;
   int unsigned finish_at;
 
   // Resets of the block alone in mid-traffic
@@ -92,6 +94,7 @@ module ysmt_lsu_tb_top;
   logic ev_seq_wrap, ev_lq_full, ev_sq_full, ev_late, ev_conflict, ev_flush_all, ev_slot_req;
   logic ev_flush_dispatch;
   logic ev_reset_traffic, ev_first_cycle_access, ev_careful, ev_litmus_forbidden_reached;
+  logic [NumSituations-1:0] ev_situation;
 
   // Figures of the target measurements
   int unsigned window_start, window_end;
@@ -397,6 +400,9 @@ module ysmt_lsu_tb_top;
     ev_flush_dispatch = core.ev_flush_dispatch;
     ev_slot_req = slot_req && rst_n;
     ev_careful = careful != '0;
+    ev_situation = '0;
+    if (directed != null)
+      for (int i = 0; i < NumSituations; i++) ev_situation[i] = directed.now_reached[i];
   endfunction
 
   // Report the figures of a target measurement and check them against the target
@@ -492,6 +498,7 @@ module ysmt_lsu_tb_top;
     core = new(cache, ref_model);
     core.window_start = window_start;
     core.window_end = window_end;
+    if (mode == "directed") directed = new(core, cache, ref_model);
     if (mode == "litmus") begin
       foreach (core.threads[t]) begin
         core.threads[t].active = t < 2;
@@ -538,6 +545,7 @@ module ysmt_lsu_tb_top;
             litmus_start();
             iteration = 1;
           end
+          if (mode == "directed" && directed.scene == "") directed.start(cycle);
           core.eager = 1'b1;
           core.decide(cycle);
         end
@@ -553,7 +561,16 @@ module ysmt_lsu_tb_top;
         core.check_outputs(cycle, load_status, load_cpl, late_cpl, store_cpl, release_out, slot_req, careful,
                            write_error);
         core.ordering_events(cycle);
+        if (mode == "directed")
+          directed.observe(cycle, load, store, commit, flush, load_status, load_cpl, late_cpl, store_cpl, careful,
+                           dc_read_req, dc_write_req, dc_write_resp, dc_fill, release_out);
         core.cache_cycle(cycle, dc_read_req, dc_write_req, core.all_done());
+
+        // Next scene of a directed test once every thread is done and drained
+        if (mode == "directed" && !directed.finished) begin
+          if (core.all_done() && core.drained()) directed.next(cycle);
+          directed.plan(cycle);
+        end
 
         // Next iteration of a litmus test once both threads are done and drained
         if (mode == "litmus" && core.all_done() && core.drained()) begin
@@ -584,7 +601,9 @@ module ysmt_lsu_tb_top;
       end
       if (cycle - last_progress > watchdog && !finishing)
         end_test($sformatf("watchdog: no commit for %0d cycles", watchdog));
-      if (mode != "litmus" && rst_n && core.all_done() && core.drained() && !finishing &&
+      scenes_done = 1'b1;
+      if (directed != null) scenes_done = directed.finished;
+      if (mode != "litmus" && scenes_done && rst_n && core.all_done() && core.drained() && !finishing &&
           resets_done >= resets_wanted) begin
         finishing = 1'b1;
         finish_at = cycle + 20;
@@ -636,4 +655,23 @@ module ysmt_lsu_tb_top;
   cp_slot_request: cover property (@(posedge clk) ev_slot_req);
   cp_reset_in_traffic: cover property (@(posedge clk) ev_reset_traffic);
   cp_access_first_cycle: cover property (@(posedge clk) ev_first_cycle_access);
+
+  // Situations of the directed ordering tests
+  cp_order_changed_reading: cover property (@(posedge clk) ev_situation[SitChangedReading]);
+  cp_order_snoop_in_m: cover property (@(posedge clk) ev_situation[SitSnoopInM]);
+  cp_order_snoop_in_w: cover property (@(posedge clk) ev_situation[SitSnoopInW]);
+  cp_order_snoop_before_m: cover property (@(posedge clk) ev_situation[SitSnoopBeforeM]);
+  cp_order_fill_in_request: cover property (@(posedge clk) ev_situation[SitFillInRequest]);
+  cp_order_fill_in_answer: cover property (@(posedge clk) ev_situation[SitFillInAnswer]);
+  cp_order_double_refetch: cover property (@(posedge clk) ev_situation[SitDoubleRefetch]);
+  cp_order_refetch_after_careful: cover property (@(posedge clk) ev_situation[SitRefetchAfterCareful]);
+  cp_order_fence_answer_in_m: cover property (@(posedge clk) ev_situation[SitFenceAnswerInM]);
+  cp_order_fence_pass_in_m: cover property (@(posedge clk) ev_situation[SitFencePassInM]);
+  cp_order_careful_load_in_m: cover property (@(posedge clk) ev_situation[SitCarefulLoadInM]);
+  cp_order_store_before_load: cover property (@(posedge clk) ev_situation[SitStoreBeforeLoad]);
+  cp_order_store_with_load: cover property (@(posedge clk) ev_situation[SitStoreWithLoad]);
+  cp_order_store_after_load: cover property (@(posedge clk) ev_situation[SitStoreAfterLoad]);
+  cp_order_careful_park: cover property (@(posedge clk) ev_situation[SitCarefulPark]);
+  cp_order_mispredict_after_flush: cover property (@(posedge clk) ev_situation[SitMispredictAfterFlush]);
+  cp_order_mispredict_before_flush: cover property (@(posedge clk) ev_situation[SitMispredictBeforeFlush]);
 endmodule
