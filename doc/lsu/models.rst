@@ -194,9 +194,8 @@ Counterexamples and directed tests
 
 Each counterexample below was found by a model while it followed the plan
 without the rule named in brackets, which the ordering chapter states. Each
-is to become a directed test of the LSU testbench under the name given. These
-tests are not in ``dv/lsu/tests.list`` yet. Cycle 1 is the first cycle
-named.
+is a directed test of the LSU testbench under the name given. Cycle 1 is the
+first cycle named.
 
 #. **Changed younger load still in W** (load-queue search covers reading
    loads). Ordering model. Thread 1 runs ``L x, L x`` and thread 0 runs

@@ -34,6 +34,8 @@ its own cycle.
                                      an external writer
    ``ysmt_lsu_tb_ref.svh``           Reference model: load values, read coherence, fences, writes
                                      and releases
+   ``ysmt_lsu_tb_directed.svh``      Directed scenes: programs, placed cycles, situations and
+                                     expected outcomes
    ``ysmt_lsu_tb_top.sv``            Cycle loop, resets, litmus tests, target figures, cover points
    ================================  ==============================================================
 
@@ -221,7 +223,27 @@ Every test runs on a fixed seed, listed with its plusargs in
    ``reset_mid_traffic``             Five resets of the block in traffic, each followed by a dispatch
                                      in the first cycle after reset and a load in the next
    ``target_*``                      Target measurements, below
+   ``lsu_order_changed_reading``     Ordering model counterexample: a write of thread 0 requested in
+                                     the younger load's M, the older load in M one cycle later. The
+                                     older load completes with refetch in its W
+   ``lsu_order_snoop_in_m``          The write request in the younger load's M, in its W and in its A;
+                                     refetch of the older load in the first position only
+   ``lsu_order_fill_write_request``  A fill in the request cycle and in the answer cycle of a write
+                                     answered miss. The write goes again in Q+2 with no other fill
+   ``lsu_order_double_refetch``      Load, partial store and store in three consecutive cycles, the
+                                     load running ahead after each flush. At most three refetch reports
+   ``lsu_order_condition_in_m``      A fence that passes and a careful condition that clears in a
+                                     parked load's M. The load runs again from W+1
+   ``lsu_order_store_load_meet``     A store presented one cycle before, with and one cycle after a
+                                     load to its word
+   ``lsu_order_careful_park``        In careful mode a load in M in the A cycle of an older store;
+                                     one refetch report
+   ``lsu_order_careful_mispredict``  A mispredict of the last store after the refetch flush and between
+                                     the refetch report and the flush; ``careful_o`` held
    ================================  ====================================================================
+
+The ``lsu_order_*`` tests are the directed tests of the models chapter (Counterexamples and directed
+tests), in the directed mode below.
 
 Litmus tests
 ~~~~~~~~~~~~
@@ -281,6 +303,65 @@ run, after the queues have filled.
                                     its program
    ===============================  ==============================================================
 
+Directed scenes
+~~~~~~~~~~~~~~~
+
+``+mode=directed`` runs the scenes named in ``+scenes`` one after the other on
+threads 0 and 1. Every random event is switched off: the cache answers every
+request done, nothing is evicted or written from outside, operand delays are
+zero, and no mispredict comes unless a scene places it. A scene gives the
+programs of its threads and waits until they are dispatched. It then places
+each load and store on its port in a given cycle, counted from a round start.
+It can also hold a commit until a given cycle (a store committed in C is
+written in C+1), place a write answer, a fill or an invalidation in a given
+cycle, place a mispredict, and hold the refetch flush of a thread. After a
+refetch flush the scene places the ops again as a new round, and a scene
+that needs more than six rounds fails.
+
+Each scene has one situation, or two, which it recognises at the ports of the
+block (for example the younger load on ``load_i`` in t, the older one in t+1
+and ``dc_write_o`` of the other thread to the line in t+1). Each situation is
+a cover point named after the scene. When the programs of a scene have
+completed and drained, the scene checks its expected outcome and fails the
+test when its situation was not reached. The expected outcomes are those of
+the models chapter, with the cycles that the ordering chapter gives: the
+completion port and cycle, ``refetch``, the status, the returned data (store
+data, or the data from before or after the write), the number of refetch
+reports of each thread, the cycles of ``careful_o``, and for a parked load its
+read in W+2 and its late completion in W+3. The reference model makes its
+usual checks beside them.
+
+.. table:: Scenes
+
+   ============================  ====================================================================
+   Scene                         Placement (a is the round start)
+   ============================  ====================================================================
+   ``changed_reading``           Thread 1 loads x twice, thread 0 stores x. The younger load in a+4,
+                                 the older one and the write in a+5
+   ``snoop_in_m``, ``_in_w``,    Thread 0 loads x twice, thread 1 stores x. The younger load in a+4,
+   ``snoop_before_m``            the older one in a+5, the write in a+5, a+6 or a+4
+   ``fill_in_request``,          Store and load of y. The line of y is invalidated in a+5, the write
+   ``fill_in_answer``            goes in Q = a+7 and is answered miss, the fill comes in Q or Q+1
+   ``double_refetch``            ``sd x``, ``sb x+3``, ``ld x``. Round 1: load, partial store, store
+                                 in a, a+1, a+2. Round 2: store in a, load in a+2, partial store in
+                                 a+3. Round 3: load in a, partial store in a+2
+   ``fence_answer_in_m``         ``sd y``, fence, ``ld x``. The write answered done in the load's M
+   ``fence_pass_in_m``           ``ld y``, fence, ``ld x``. The fence passes in the load's M
+   ``careful_load_in_m``         Round 1 of ``changed_reading``, then in careful mode the older load
+                                 in a and the younger one in a+1, so the older load's W is the
+                                 younger load's M
+   ``store_before_load``,        ``sd x``, ``ld x`` with the store one cycle before, with, or one
+   ``_with_load``,               cycle after the load
+   ``store_after_load``
+   ``careful_park``              ``ld y``, ``sd x``, ``ld x``. In every round the younger load one
+                                 cycle before the store
+   ``mispredict_after_flush``,   ``sd x``, ``ld x``, ``sd z``: load, last store and first store in a,
+   ``mispredict_before_flush``   a+1, a+2. A mispredict kills the last store after the refetch flush
+                                 before the first store runs again, or between the refetch report
+                                 and the refetch flush (held for three cycles). Then the last store
+                                 in a, the load in a+3 and the first store in a+5
+   ============================  ====================================================================
+
 Cover points
 ------------
 
@@ -294,7 +375,7 @@ presented in its flush cycle, a flush and a commit or a dispatch of one thread
 in one cycle,
 flushes of two threads in one cycle, flushes with ``all``, sequence wrap, full
 queues, slot requests, a reset in traffic and an access in the first cycle after
-it.
+it, and the situation of every directed scene (``cp_order_*``).
 
 Running the tests
 -----------------
@@ -324,6 +405,7 @@ more than four writes of other threads go first. Round-robin order allows
 three, and one more is allowed because the reference can find a store ready a
 cycle before the drain does.
 
+``+mode=directed +scenes=NAME,NAME`` runs directed scenes (above).
 ``+threads`` is a mask of the threads that run, ``+ops`` the program length
 (``+opsN`` for thread N), and ``+pattern`` or ``+patternN`` a fixed access
 pattern (``careful_store``, ``reads_twice``, ``writer``, ``fence_mix``,

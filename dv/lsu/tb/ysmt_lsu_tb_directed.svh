@@ -72,8 +72,9 @@ class tb_directed;
   int unsigned careful_fall;
   int unsigned report_cycle;
 
-  // Words of the scenes: x on the hot line, y and z on two other lines
+  // Words of the scenes: x on the hot line, y and z on two other lines, and x before the scene
   paddr_t      x, y, z;
+  xlen_t       old_x;
 
   function new(tb_core core, tb_cache cache, tb_ref ref_model);
     string list;
@@ -169,6 +170,7 @@ class tb_directed;
     careful_fall = Never;
     report_cycle = Never;
     scene_start = now;
+    old_x = cache.read_word(x[PaddrW-1:WordOffsetW]);
     foreach (refetch_reports[t]) refetch_reports[t] = 0;
     foreach (reached[i]) reached[i] = 1'b0;
     core.threads[0].hold_refetch_flush = 1'b0;
@@ -642,9 +644,9 @@ class tb_directed;
         c = at(1, 2);
         expect_hit(now, a, 1'b1, "older load");
         expect_hit(now, b, 1'b0, "younger load");
-        require(now, a.result == c.data && b.result != c.data,
-               $sformatf("older load returned %h, younger %h, store data %h: expected new, then old", a.result,
-                         b.result, c.data));
+        require(now, a.result == c.data && b.result == old_x,
+               $sformatf("older load returned %h, younger %h, store data %h, x before %h: expected new, then old",
+                         a.result, b.result, c.data, old_x));
         expect_reports(now, 1, 1);
         expect_reports(now, 0, 0);
       end
@@ -655,11 +657,12 @@ class tb_directed;
         expect_hit(now, a, scene == "snoop_in_m", "older load");
         expect_hit(now, b, 1'b0, "younger load");
         if (scene == "snoop_in_m")
-          require(now, a.result == c.data && b.result != c.data,
-                 $sformatf("older load %h, younger %h, store %h: expected new, then old", a.result, b.result, c.data));
+          require(now, a.result == c.data && b.result == old_x,
+                 $sformatf("older load %h, younger %h, store %h, x before %h: expected new, then old", a.result,
+                           b.result, c.data, old_x));
         else if (scene == "snoop_in_w")
-          require(now, a.result != c.data && b.result != c.data,
-                 $sformatf("older load %h, younger %h, store %h: expected both old", a.result, b.result, c.data));
+          require(now, a.result == old_x && b.result == old_x,
+                 $sformatf("older load %h, younger %h, x before %h: expected both old", a.result, b.result, old_x));
         else
           require(now, a.result == c.data && b.result == c.data,
                  $sformatf("older load %h, younger %h, store %h: expected both new", a.result, b.result, c.data));
@@ -708,11 +711,11 @@ class tb_directed;
         expect_hit(now, b, 1'b0, "load");
         expect_store(now, a, scene == "store_after_load", "store");
         if (scene == "store_after_load")
-          require(now, !b.forwarded && b.result != a.data, $sformatf("load forwarded %0d returned %h, store data %h: expected the cache data",
-                                                                   b.forwarded, b.result, a.data));
+          require(now, b.result == old_x, $sformatf("load returned %h, store data %h, x before %h: expected the cache data",
+                                                  b.result, a.data, old_x));
         else
-          require(now, b.forwarded && b.result == a.data, $sformatf("load forwarded %0d returned %h, store data %h: expected the store data",
-                                                                  b.forwarded, b.result, a.data));
+          require(now, b.result == a.data, $sformatf("load returned %h, store data %h, x before %h: expected the store data",
+                                                     b.result, a.data, old_x));
         expect_reports(now, 0, scene == "store_after_load");
       end
       "careful_park": begin
@@ -722,8 +725,9 @@ class tb_directed;
         expect_store(now, a, 1'b0, "store of round 2");
         require(now, b != null && status_in(b.present_cycle + 2, b, LoadMiss),
                "younger load of round 2 did not park");
-        require(now, b != null && a != null && b.completed && b.late && b.complete_cycle > a.complete_cycle && b.forwarded &&
-               b.result == a.data, "younger load of round 2 did not complete after the store with its data forwarded");
+        require(now, b != null && a != null && b.completed && b.late && b.complete_cycle > a.complete_cycle &&
+               b.result == a.data && b.read_cycle <= a.perform_cycle + 1,
+               "younger load of round 2 did not complete after the store with its data forwarded");
         expect_reports(now, 0, 1);
       end
       "mispredict_after_flush", "mispredict_before_flush": begin
