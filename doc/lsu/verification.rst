@@ -577,9 +577,10 @@ Results
 -------
 
 The table gives the results of the suite on the current RTL, with the test
-that measured each figure. ``make coverage-lsu`` passed all 43 tests of the
-list before ``l9_drain_round_robin`` was added, and ``make test-lsu`` passed
-all 44 after it.
+that measured each figure. ``make test-lsu`` and ``make coverage-lsu`` passed
+all 52 tests of the list, the eight ``lsu_order_*`` tests included, in 48 s
+and 58 s with three jobs on a shared machine. Each ``lsu_order_*`` test runs
+in about a second.
 
 .. table:: Targets
 
@@ -613,8 +614,11 @@ only after it commits.
 
 ``make coverage-lsu`` followed by ``make coverage-report`` measured 765 of 767
 lines (99.7%) and 246 of 247 branches (99.6%) of ``rtl/lsu``, above the 90%
-target, and all 36 cover points of ``dv/lsu/cover_points.txt`` were reached by
-their named tests. The lines not hit are in the drain.
+target, and all 53 cover points of ``dv/lsu/cover_points.txt`` were reached by
+their named tests. Each ``cp_order_*`` point was reached once, by its named
+test alone. The lines not hit are in the drain. The engine's suites were not
+run with it, so the report's engine part said not measured and its overall
+verdict was a fail.
 
 What was not run: the suite at other memory ranges than the default
 parameters, and gate-level simulation of the LSU.
