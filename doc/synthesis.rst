@@ -60,23 +60,23 @@ longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
 
 .. table:: Results of ``make synth-engine``
 
-   ==================================  ============  ============  ============  ============  ============  ============  ============
-   Figure                              Run A         Run B         Run C         Run D         Run E         Run F         Run G
-   ==================================  ============  ============  ============  ============  ============  ============  ============
-   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768       642,358
-   Register-file macros                23            23            23            23            23            23            23
-   Flops                               53,447        54,834        54,970        54,970        55,018        55,018        55,037
-   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921        82,998
-   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps        163 ps
-   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps         -16 ps
-   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps       1237 ps
-   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps        653 ps
-   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps          -16 ps
-   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0             1
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
+   Figure                              Run A         Run B         Run C         Run D         Run E         Run F         Run G         Run H
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
+   Cells, standard cells and macros    621,783       640,513       638,633       639,755       641,285       640,768       642,358       641,259
+   Register-file macros                23            23            23            23            23            23            23            23
+   Flops                               53,447        54,834        54,970        54,970        55,018        55,018        55,037        55,034
+   Area, macros included (um^2)        80,243        82,594        82,643        82,773        82,898        82,921        82,998        82,852
+   Worst slack, register to register   -2035 ps      -2158 ps      -474 ps       283 ps        97 ps         119 ps        163 ps        226 ps
+   Worst slack, input to register      -1073 ps      -1165 ps      -16 ps        22 ps         100 ps        34 ps         -16 ps        97 ps
+   Worst slack, register to output     1257 ps       1217 ps       1325 ps       1202 ps       1309 ps       1235 ps       1237 ps       1287 ps
+   Worst slack, input to output        845 ps        742 ps        721 ps        721 ps        685 ps        649 ps        653 ps        664 ps
+   Total negative slack                -763,324 ps   -787,732 ps   -9,695 ps     0 ps          0 ps          0 ps          -16 ps        0 ps
+   Failing endpoints of the 5,000      1,487         1,555         68            0             0             0             1             0
    worst
-   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s       1,768 s
-   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s
-   ==================================  ============  ============  ============  ============  ============  ============  ============
+   Synthesis run time                  6,347 s       5,059 s       5,061 s       2,991 s       4,669 s       2,896 s       1,768 s       3,542 s
+   Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s         1,398 s
+   ==================================  ============  ============  ============  ============  ============  ============  ============  ============
 
 Each column is one run of ``make synth-engine`` on a different design:
 
@@ -101,6 +101,12 @@ Each column is one run of ``make synth-engine`` on a different design:
 * Run G adds the age guard's choice of the oldest aged thread. It misses
   3.125 ns by 16 ps on one input path, and its netlist gives the unit budgets
   of the layouts below.
+* Run H takes the admitted length of the R1 group only as a select in the
+  thread choice (below). It meets 3.125 ns before placement on every path,
+  and its netlist gives the unit budgets of the layouts made after it and is
+  the netlist of the gate-level groups. It ran beside a test run on two cores
+  and unit builds on the other cores, at a load average of 10 to 24, which is
+  why its run times are longer than those of run G.
 
 In run G the worst path runs from ``fe_group_i`` through the thread choice of
 the dispatch unit and the allowances of the partition unit to the rotating
@@ -136,11 +142,16 @@ the same in every cycle. The table gives the unit runs before and after.
 Every worst input path starts at ``fe_group_i``. After the change the worst
 slack of the unit is on the path from ``fe_group_i`` to ``r1_store_o``, whose
 logic did not change (799 ps before). These are unit runs with flat budgets,
-not the engine run. Run G measured the design before the change, and no
-engine run has measured the design after it, so whether the gain closes the
-16 ps miss of run G is not known. The mapping alone moves such paths
-by tens of picoseconds: dropping the equal-age flops alone, with no other
-change, gave 726 ps to ``rotate_q`` in the same unit run.
+not the engine run. The mapping alone moves such paths by tens of
+picoseconds: dropping the equal-age flops alone, with no other change, gave
+726 ps to ``rotate_q`` in the same unit run.
+
+Engine run H measured the changed design. It meets 3.125 ns before placement
+with 97 ps of slack on its worst path, which still starts at ``fe_group_i``
+and now ends at the thread register of the choice (``sel_thread_q``) instead
+of ``rotate_q``. Its worst register path, 226 ps, runs from
+``mode_static_q`` of the registers to the same thread register. No endpoint
+of the 5,000 worst fails.
 
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
 so Yosys had well under one core. Run D had a lightly loaded machine, run E
@@ -710,13 +721,26 @@ Unit sizes
 Units under 40,000 cells in run D are laid out at full size. The reorder
 buffer, both free lists, IQ0, MQ and the map table are over 40,000 cells. A
 layout of 60,000 cells takes about 18 GB, so these units are laid out with
-fewer entries, under about 25,000 cells, and with the same ports and structure. The
-sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the top parameters
-of the flow (``VERILOG_TOP_PARAMS``), both in ``syn/pnr/config.mk``. IQ1, MQ,
-FQ and the FP free list and busy table are further instances of the issue
-queue, free list and busy table modules. You lay them out as ``ysmt_iq1``,
-``ysmt_mq``, ``ysmt_fq``, ``ysmt_fp_free_list`` and ``ysmt_fp_busy_table``,
-and ``config.mk`` sets the module and its parameters for each.
+fewer entries, under about 25,000 cells, and with the same port list and
+structure. The sizes are set by package overrides (``YSMT_ROB_ROWS``) or by the
+top parameters of the flow (``VERILOG_TOP_PARAMS``), both in
+``syn/pnr/config.mk``. IQ0, MQ and the map table keep every port width of their
+engine instance. The index, sequence and count ports of the reorder buffer are
+narrower with 2 rows, and ``free_o`` of a free list has one bit per register.
+
+The map table has no depth of its own, because the snapshots are held by the
+checkpoint unit and arrive on ``restore_map_i``, and its other sizes (threads,
+architectural registers, register index and group width) are port widths. It
+is therefore laid out with ``HeldThreads`` at 2. Threads 0 and 1 keep their
+integer and FP maps in flops with the full write logic, and the maps of threads
+2 and 3 are tied to their reset values. The engine has one map table, which
+holds both classes, so no FP instance is left to cover.
+
+IQ1, MQ, FQ and the FP free list and busy table are further instances of the
+issue queue, free list and busy table modules. You lay them out as
+``ysmt_iq1``, ``ysmt_mq``, ``ysmt_fq``, ``ysmt_fp_free_list`` and
+``ysmt_fp_busy_table``, and ``config.mk`` sets the module and its parameters
+for each. IQ0 is laid out under its module name, ``ysmt_issue_queue``.
 
 .. table:: Sizes of the laid-out units
 
@@ -734,8 +758,8 @@ and ``config.mk`` sets the module and its parameters for each.
    ``ysmt_fp_free_list``     128 FP registers of 192,    ``NumPregs 128 RegClass ysmt_pkg::RegFp
                              24 mapped per thread        FirstMapped 0 MappedPerThread 24``.
                                                          ``free_o`` is 128 bits wide
-   ``ysmt_map_table``        Not set yet                 The map table has no size parameter, and
-                                                         it has not been laid out
+   ``ysmt_map_table``        Threads 0 and 1 of 4        ``HeldThreads 2``. The maps of threads 2
+                             held, 1,008 flops of 2,016  and 3 are constants
    Every other unit          Full size                   None, or the parameters of its instance
    ========================  ==========================  ==========================================
 
@@ -787,24 +811,44 @@ cells and macros.
    ``ysmt_issue_queue``    IQ0, 8 entries    20,353                                                                  Run F     Stopped in placement for time. Not
                                                                                                                                laid out with run G budgets
    ``ysmt_rename``         Full                                                                                                Not laid out
-   ``ysmt_map_table``      Not set                                                                                             Not laid out
-   ``ysmt_busy_table``     Full                                                                                                Not laid out
+   ``ysmt_map_table``      2 threads         22,611                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
+   ``ysmt_busy_table``     Full              36,635                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_fp_busy_table``  Full                                                                                                Not laid out
-   ``ysmt_free_list``      128 registers                                                                                       Not laid out
-   ``ysmt_fp_free_list``   128 registers                                                                                       Not laid out
+   ``ysmt_free_list``      128 registers     38,739                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
+   ``ysmt_fp_free_list``   128 registers     38,601                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_iq1``            Full                                                                                                Not laid out
-   ``ysmt_mq``             16 entries                                                                                          Not laid out
+   ``ysmt_mq``             16 entries        22,673                                                                  Flat      Synthesis only
+                                                                                                                               (``PNR_TARGET=synth``). Not
+                                                                                                                               laid out
    ``ysmt_fq``             Full                                                                                                Not laid out
    ``ysmt_regs``           Full                                                                                                Not laid out
    ``ysmt_issue_stage``    Full                                                                                                Not laid out
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
 The cell counts come from the synthesis step of the flow, which maps with the
-flow's own ABC script and buffers, so they are higher than those of the engine
-run. A passing row has every net routed, no router DRC violation and no
+flow's own ABC script and buffers, so they are mostly higher than those of the
+engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
 slack at WC, on the path through the allowances to the thread choice that
 misses by 16 ps in engine run G.
+
+The rows marked synthesis only were run to the end of the flow's synthesis
+with the flat budgets, to check the size of the unit, because the Yosys netlist
+does not depend on the budgets. The map table with two threads has 22,611
+cells and 1,008 flops. The whole map table gives 44,833 cells in the same step,
+so its reduced size is half of it. About 1,000 of the reduced map table's
+cells are the output buffers of the constant maps of threads 2 and 3. The
+integer and FP free lists with 128 registers have 38,739 and 38,601 cells. They
+miss the target of about 25,000 cells and need a smaller size before they are
+laid out.
 
 The layouts of this table with run G budgets ran two or three at a time with
 two cores each, from a queue, beside builds and simulations of other work at a
