@@ -36,7 +36,6 @@ class tb_directed;
   bit          finished;
   int unsigned round;
   int unsigned anchor[int unsigned];
-  int unsigned scene_start;
 
   // Ops of the scene: thread and program index, the op placed in each round, the ops of the last round
   int unsigned op_thread[$];
@@ -169,7 +168,6 @@ class tb_directed;
     writes = 0;
     careful_fall = Never;
     report_cycle = Never;
-    scene_start = now;
     old_x = cache.read_word(x[PaddrW-1:WordOffsetW]);
     foreach (refetch_reports[t]) refetch_reports[t] = 0;
     foreach (reached[i]) reached[i] = 1'b0;
@@ -270,7 +268,7 @@ class tb_directed;
     end
   endfunction
 
-  // Mispredict of thread 0 that kills op k and every op after it
+  // Mispredict that kills op k and every later op of its thread
   function void mispredict(int unsigned k, int unsigned when);
     core.threads[op_thread[k]].mispredict_at = when;
     core.threads[op_thread[k]].mispredict_first = op_index[k];
