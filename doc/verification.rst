@@ -1234,7 +1234,7 @@ round-robin pointer in place while a thread is served, so one thread's stores
 can hold back those of the others. It survived its test of the draw and six
 tests with several threads, because no test checked the order in which the
 drain serves the threads. The round-robin check and the test
-``l9_drain_round_robin`` were added for it (see the load-store unit
+``drain_round_robin`` were added for it (see the load-store unit
 verification chapter), and kill it in cycle 39. All 16 rows are killed, and
 none is equivalent or waived. The 16 rows alone took 518 s with
 ``YSMT_JOBS=4`` (``bash scripts/mutants.sh m45 ... m60``), under a load

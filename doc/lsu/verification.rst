@@ -214,7 +214,7 @@ Every test runs on a fixed seed, listed with its plusargs in
                                      load every cycle
    ``l8_drain_subword``,             L8: drain throughput with byte stores into one word and with
    ``l8_drain_sequential``           sequential 8-byte stores
-   ``l9_drain_round_robin``          Four threads of sequential 8-byte stores with write retries,
+   ``drain_round_robin``             Four threads of sequential 8-byte stores with write retries,
                                      checked for the drain's round-robin order (below)
    ``err_misaligned``                Misaligned loads and stores, trap flushes
    ``err_out_of_range``              Accesses below, above and far above the memory range
@@ -301,6 +301,9 @@ run, after the queues have filled.
                                     cycle
    ``target_refetch_progress``      A thread refetched again and again, with mispredicts, completes
                                     its program
+   ``target_parked_fence_careful``  Loads parked on fences and careful mode of three threads, with a
+                                    fourth thread presenting a load every cycle, checked by
+                                    ``ParkedLoadProgress``
    ===============================  ==============================================================
 
 Directed scenes

@@ -137,7 +137,7 @@ test that fails it soonest on a compiler cache that the design run has filled.
 
 The last `.ci/run` from a clean clone with an empty HOME ran on eight cores
 while one other build of three jobs shared the machine, on the tree before the
-16 LSU mutant rows and the test `l9_drain_round_robin` were added. It passed
+16 LSU mutant rows and the test `drain_round_robin` were added. It passed
 in 1,604 s (26.7 minutes) and used 126 minutes of CPU time:
 
 | Target | Time, eight cores | Result |
@@ -330,7 +330,7 @@ are listed in `dv/tests/known_failures.list` and below.
 - The mutant table's run times were measured on a shared machine, and the
   engine, RAM, rename-cluster and schedule-cluster files have no row
   (`ysmt_commit_recovery` has no line the draw can mutate).
-- The drain's round-robin order is checked only in `l9_drain_round_robin`
+- The drain's round-robin order is checked only in `drain_round_robin`
   (`+check_round_robin=1`), and the check allows one write more than
   round-robin order does.
 - Interrupts have no Spike reference, and the testbench cannot run in Icarus
@@ -405,7 +405,7 @@ release 1.0 of the engine, and it is not laid out yet.
 | Formal proofs of allocation and release, the drain and the slot request (k-induction, reduced sizes, each with a cover run) | pass | 6 of 6 runs pass | `make formal` |
 | Ordering models | pass within five minutes each | protocol model 3,892,200 states in 215 s, pipeline model 458,368 states in 32 s | `make model` |
 | Timing before placement, 3.125 ns, ASAP7 slow corner, 175,775 cells | 0 ps or more | 90 ps (`dc_read_i` to the completions), 327 ps register to register | `make synth-lsu` |
-| Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | 16 rows (m45 to m60, 8 in control logic) across the six LSU units: 16 killed, none waived; m48, m49 and m58 survived their tests of the draw and are killed by other tests, m55 by the new test `l9_drain_round_robin` | `make mutants` |
+| Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | 16 rows (m45 to m60, 8 in control logic) across the six LSU units: 16 killed, none waived; m48, m49 and m58 survived their tests of the draw and are killed by other tests, m55 by the new test `drain_round_robin` | `make mutants` |
 
 ### Known issues
 
