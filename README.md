@@ -425,30 +425,41 @@ release 1.0 of the engine, and it is not laid out yet.
   mispredicts, and the pipeline model runs one thread of up to three
   micro-ops on one word. The fence passing and back-to-back writes to
   different words of the RTL are later or wider than the models' and are not
-  model-checked in that form. The directed tests named in the models chapter
-  (`lsu_order_*`) are not on main yet: a first version of them did not reach
-  every situation it names, so it was not merged.
-- A check written with those tests, that a load parked on a fence or careful
-  condition that cleared in its M cycle runs again within 40 cycles, fired in
-  several random tests (for example `random_mix`, cycle 238: thread 2's `lhu`
-  with sequence 412, parked in cycle 197). The testbench cannot see whether the
-  load ran again and parked for another reason, and every such test ended with
-  all its micro-ops completed, so it is not a hang in those runs, but the
-  cause has not been looked into.
+  model-checked in that form. The directed tests of the models chapter
+  (`lsu_order_*`) place each counterexample at its cycle once, on one seed
+  and fixed addresses. The faults the models found were not planted into a
+  copy of the RTL to show that these tests catch them.
+- The assertion `ParkedLoadProgress` checks in every LSU test that the
+  oldest ready parked load of a thread enters A within 40 cycles of becoming
+  that load (34 cycles at most in the list). A load that becomes ready behind
+  an older ready load of its thread waits for that load's turn as well, so
+  counted from its own first ready cycle it can wait longer (356 cycles in
+  `target_progress`). This follows from the oldest-first pick and is not
+  bounded. An earlier testbench alarm of this kind (`random_mix`, cycle 238)
+  was a load that had entered A twice more and parked again on a conflict and
+  a miss, which the ports do not show. The check reads the woken flag of a
+  missed, busy or overlapping load from the RTL, and it runs in simulation
+  only.
 - The formal proofs run at reduced sizes (two threads and two entries per
   queue for allocation, four store-queue entries for the drain) and assume
   the store queue's age and same-word matrices, which only the simulation
   twins check. The queues as a whole, the pipelines, forwarding, the ordering
   checks and the 40-cycle bound are not proved.
-- The 40-cycle progress figure is measured for loads parked on cache misses
-  only, and the slot request is checked for its spacing, not for the exact
+- The 40-cycle figure of `target_progress` is measured at the ports for loads
+  parked on cache misses only (`ParkedLoadProgress` covers every reason inside
+  the block), and the slot request is checked for its spacing, not for the exact
   cycle in which it fires. Parked loads that execute again get no status, so
   only loads on the port have their status checked exactly. The suite runs
   the default memory range only.
-- The block asserts the core's guarantees except three: the span of
-  uncommitted sequence numbers under 256, a store committed only after a
-  completion without refetch, and a fence committed no earlier than the cycle
-  after its dispatch.
+- The checks that a load or store is committed only after a completion
+  without refetch find the entry by its sequence number, so they rely on the
+  span rule, which is checked as well. Of the core's guarantees, the span and
+  fence-commit checks were shown to fire on a faulty core in a throwaway
+  testbench, and the two commit checks were not.
+- The testbench flags no refetch that was not needed. A missing refetch shows
+  only through the value and read-coherence checks of committed loads.
+- The slot-request check takes the readiness of parked loads from the RTL, so
+  it checks the count and not whether a load is ready.
 - Joined with the engine, the engine would need four changes that the
   interface chapter states: fences counted in its store index, refetch on its
   REFILL port, the slot request masking its LD select, and load-queue credits
