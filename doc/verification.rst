@@ -1311,8 +1311,13 @@ reduced. You run every proof with::
 ``scripts/formal.sh`` runs each ``formal/NAME.sby`` with ``sby``. A file with a
 ``[tasks]`` section gives one run per task, named ``NAME:TASK``, and a file
 without one gives a single run named ``NAME``. The runs go ``YSMT_JOBS`` at a
-time, each under ``nice -n 5``, and ``FORMAL_TIMEOUT`` sets the wall-clock
-limit of one run in seconds (1,200). Named proofs or tasks can be run alone,
+time, each under ``nice -n 5``. ``FORMAL_TIMEOUT`` sets the limit of one run
+in CPU seconds of each of its processes (1,200), and ``FORMAL_WALL_LIMIT``
+stops a run after that many seconds of wall-clock time (7,200). The limit is
+one of CPU time because a run that starts beside the test builds of ``.ci/run``
+on a machine with two cores gets a small share of a core at its priority. Two
+runs that pass on eight cores in a few minutes were stopped by the earlier
+wall-clock limit of 1,200 s in such a run. Named proofs or tasks can be run alone,
 for example ``bash scripts/formal.sh free_list_int`` or ``bash
 scripts/formal.sh regs_partition:walk``. The script prints one line per run
 with its name, its mode (``bmc depth N``, ``cover depth N``, ``prove by

@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 YSMT_JOBS=${YSMT_JOBS:-$(nproc 2>/dev/null || echo 2)}
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-1200} wall_limit=${FORMAL_WALL_LIMIT:-7200}
 out=build/formal
 known_list=formal/known_failures.list
 
@@ -110,10 +110,17 @@ run_one() {
   start=$(date +%s)
   rm -rf "$dir"
   mkdir -p "$out"
-  (cd formal && timeout -k 10 "$limit" nice -n 5 sby -f -d "../$dir" "$proof.sby" $task) >"$out/$base.log" 2>&1
+  # Limit the CPU time of every process rather than the wall-clock time, so that
+  # a run starved by the test builds on a small machine is not cut short
+  (
+    cd formal
+    ulimit -S -t "$limit" && ulimit -H -t $((limit + 10))
+    timeout -k 10 "$wall_limit" nice -n 5 sby -f -d "../$dir" "$proof.sby" $task
+  ) >"$out/$base.log" 2>&1
   rc=$?
   status=$(grep -Eo 'DONE \([A-Z]+, rc=[0-9]+\)' "$out/$base.log" | tail -n 1)
-  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+  cpu=$(grep -Eo 'Elapsed process time .*\(([0-9]+)\)' "$out/$base.log" | grep -Eo '[0-9]+\)$' | tr -d ')')
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ] || { [ $rc -ne 0 ] && [ "${cpu:-0}" -ge "$limit" ]; }; then
     verdict=TIMEOUT
   elif [ -z "$status" ]; then
     verdict=NOSTATUS
@@ -121,7 +128,6 @@ run_one() {
     verdict=$(echo "$status" | sed -E 's/DONE \(([A-Z]+),.*/\1/')
     [ "$verdict" = PASS ] && [ $rc -ne 0 ] && verdict=ERROR
   fi
-  cpu=$(grep -Eo 'Elapsed process time .*\(([0-9]+)\)' "$out/$base.log" | grep -Eo '[0-9]+\)$' | tr -d ')')
   echo "$verdict $(($(date +%s) - start)) ${cpu:-?}" >"$out/$base.result"
 }
 
@@ -136,7 +142,7 @@ fi
 
 # Start the runs, at most YSMT_JOBS at a time
 mkdir -p "$out"
-echo "formal: ${#names[@]} runs, $YSMT_JOBS at a time, limit ${limit} s each"
+echo "formal: ${#names[@]} runs, $YSMT_JOBS at a time, limit ${limit} CPU s per process and ${wall_limit} s each"
 running=0
 for name in "${names[@]}"; do
   base=${name//:/_}
