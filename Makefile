@@ -6,7 +6,7 @@ COVERAGE_ENFORCE ?= 1
 GATE_SYNTH ?= build/syn/engine
 
 .PHONY: all lint elab formal mutants test test-unit test-top test-lsu coverage coverage-unit \
-	coverage-top coverage-lsu coverage-report model clean gate gate-sim gate-x
+	coverage-top coverage-lsu coverage-report model clean gate gate-sim gate-x gate-groups
 
 all: lint elab test
 
@@ -53,7 +53,7 @@ clean:
 # Check the netlist of a synthesis run, outside CI
 gate: gate-sim gate-x
 
-gate-sim gate-x:
+gate-sim gate-x gate-groups:
 	GATE_SYNTH=$(GATE_SYNTH) bash dv/gate/$(subst -,_,$@).sh
 
 include syn/Makefile.inc

@@ -6,10 +6,16 @@ cd "$(dirname "$0")/../.."
 source scripts/build_env.sh
 source syn/asap7_libs.sh
 
+# Take the test, memory limit and units of a group of dv/gate/groups.txt
+group=${GATE_GROUP:-}
+group_test=mt4_random group_limit=10240 group_units=""
+if [ -n "$group" ]; then
+  read -r group_name group_test group_limit group_units < <(awk -v name="$group" '!/^#/ && $1 == name' dv/gate/groups.txt)
+fi
 synth=${GATE_SYNTH:-build/syn/engine}
-test=${GATE_TEST:-mt4_random}
-out=${GATE_OUT:-build/gate/sim}
-memory_limit=${GATE_MEMORY_LIMIT:-10240}
+test=${GATE_TEST:-$group_test}
+out=${GATE_OUT:-build/gate/${group:-sim}}
+memory_limit=${GATE_MEMORY_LIMIT:-$group_limit}
 build_limit=${GATE_LIMIT:-5400}
 report=$out/report.txt
 netlist=$synth/netlist.v
@@ -30,8 +36,9 @@ not_run() {
   fail "$1"
 }
 
-mkdir -p "$out/lib"
+mkdir -p "$out/lib" "$out/rtl"
 rm -f "$report"
+[ -z "$group" ] || [ "${group_name:-}" = "$group" ] || fail "no group $group in dv/gate/groups.txt"
 
 # Check the tools and the synthesis run
 for tool in yosys verilator gzip /usr/bin/time; do
@@ -51,42 +58,69 @@ defines=$(grep -oE -- '-D YSMT_[A-Z_]+=[0-9]+' "$synth/synth.ys" | grep -v YSMT_
 echo "gate-sim: netlist $netlist, $cells cells, $macros macros, defines: ${defines:-none}"
 
 # Flatten each unit onto the cell functions of the Liberty files
-# Verilator does not read the UDP tables of the platform's flop models. A unit
-# instantiated more than once has one netlist module per instance and cannot be
-# taken alone. The former ports of the inner units are split into single bits, or
-# Verilator would see a loop wherever one bit of a bus feeds another.
+# Verilator does not read the UDP tables of the platform's flop models. The former
+# ports of the inner units are split into single bits, or Verilator would see a
+# loop wherever one bit of a bus feeds another.
 unpack_ss_libs "$out/lib"
 top=$(sed -nE 's/.*--top ([A-Za-z0-9_]+).*/\1/p' "$synth/synth.ys" | head -1)
 [ -n "$top" ] || fail "no top module in $synth/synth.ys"
-units=${GATE_UNITS:-$top}
+units=${GATE_UNITS:-${group_units:-$top}}
 read_cells=""
 read_blackboxes=""
 for lib in "${libs[@]}"; do
   read_cells+="read_liberty -ignore_miss_func $lib"$'\n'
   read_blackboxes+="read_liberty -lib $lib"$'\n'
 done
+
+# Print the netlist module of an instance path (u_...) or of a unit module
+# Every module of the netlist is named after its instance path below the top.
+netlist_module() {
+  awk -v unit="$1" -v suffix="\$$top.$1" '$1 == "module" {
+    name = $2
+    sub(/^\\/, "", name)
+    sub(/\(.*/, "", name)
+    if (unit ~ /^u_/) {
+      if (substr(name, length(name) - length(suffix) + 1) == suffix) print name
+    } else if (name == unit || index(name, unit "$") == 1) print name
+  }' "$netlist"
+}
+
 gate_files=""
 gate_cells=0
+gate_defines=""
+instances=""
 start=$(date +%s)
 for unit in $units; do
-  module=$(grep -oE "^module \\\\?$unit(\\\$[^ (]*)?[ (]" "$netlist" | sed -E 's/^module \\?//; s/[ (]$//')
-  [ -n "$module" ] || fail "no module $unit in $netlist"
-  [ "$(echo "$module" | wc -l)" -eq 1 ] || fail "$unit has several instances in $netlist"
+  module=$(netlist_module "$unit")
+  [ -n "$module" ] || fail "no module of $unit in $netlist"
+  [ "$(echo "$module" | wc -l)" -eq 1 ] || fail "$unit has several instances in $netlist, name one by its path"
+
+  # Give an instance a module of its own, and a define that leaves out the checkers that probe it
+  stem=$unit
+  if [[ $unit == u_* ]]; then
+    leaf=${unit##*.}
+    stem=ysmt_gate_${leaf#u_}
+    parent=$top
+    [[ $unit != *.* ]] || parent=$(netlist_module "${unit%.*}")
+    [ -n "$parent" ] || fail "no parent module of $unit in $netlist"
+    instances+="${parent%%\$*} $leaf $stem"$'\n'
+    gate_defines+="+define+YSMT_GATE_$(echo "${leaf#u_}" | tr a-z A-Z) "
+  fi
 
   # Keep a flattened unit that is newer than the netlist
-  if [ "$out/${unit}_flat.v" -nt "$netlist" ] && [ -s "$out/$unit.stat.txt" ] &&
-    [ -s "$out/${unit}_time.txt" ]; then
-    unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
+  if [ "$out/${stem}_flat.v" -nt "$netlist" ] && [ -s "$out/$stem.stat.txt" ] &&
+    [ -s "$out/${stem}_time.txt" ]; then
+    unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$stem.stat.txt")
     echo "gate-sim: $unit has $unit_cells cells, flattened before"
     gate_cells=$((gate_cells + unit_cells))
-    gate_files+="$out/${unit}_flat.v"$'\n'
+    gate_files+="$out/${stem}_flat.v"$'\n'
     continue
   fi
 
   # Copy the unit's modules out of the netlist
   # Yosys had taken 5.7 GB and not yet read the whole engine netlist, so a unit is
   # read alone.
-  python3 - "$netlist" "$module" "$out/${unit}_netlist.v" <<'EOT' || fail "could not copy $unit from $netlist"
+  python3 - "$netlist" "$module" "$out/${stem}_netlist.v" <<'EOT' || fail "could not copy $unit from $netlist"
 import re
 import sys
 
@@ -114,50 +148,80 @@ print(f"gate-sim: {len(needed)} modules of {len(modules)} copied")
 EOT
 
   # Count the cells, then flatten onto the Liberty functions
-  cat >"$out/${unit}_stat.ys" <<EOT
+  cat >"$out/${stem}_stat.ys" <<EOT
 ${read_blackboxes}read_verilog -lib dv/gate/ysmt_gate_regfile.v
-read_verilog $out/${unit}_netlist.v
+read_verilog $out/${stem}_netlist.v
 hierarchy -top \\$module
 flatten
-tee -o $out/$unit.stat.txt stat
+tee -o $out/$stem.stat.txt stat
 EOT
-  cat >"$out/$unit.ys" <<EOT
+  cat >"$out/$stem.ys" <<EOT
 ${read_cells}read_verilog -lib dv/gate/ysmt_gate_regfile.v
-read_verilog $out/${unit}_netlist.v
+read_verilog $out/${stem}_netlist.v
 hierarchy -check -top \\$module
 flatten
 splitnets
 opt_clean
-rename -top $unit
-write_verilog -noattr $out/${unit}_flat.v
+rename -top $stem
+write_verilog -noattr $out/${stem}_flat.v
 EOT
   echo "gate-sim: flattening $unit ($module) with Yosys"
-  for step in "${unit}_stat" "$unit"; do
+  for step in "${stem}_stat" "$stem"; do
     /usr/bin/time -v -o "$out/${step}_time.txt" prlimit --as=$((memory_limit * 1024 * 1024)) \
       yosys -q -l "$out/$step.log" -s "$out/$step.ys" >/dev/null 2>&1 && continue
     step_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${step}_time.txt")
     fail "Yosys could not flatten $unit (peak ${step_kb:-unknown} kB, $(head -1 "$out/${step}_time.txt")), see $out/$step.log"
   done
-  unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$unit.stat.txt")
-  [ -n "$unit_cells" ] || fail "no cell count of $unit in $out/$unit.stat.txt"
-  flatten_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${unit}_time.txt")
+  unit_cells=$(awk '$2 ~ /_ASAP7_75t_R$|^fakeregfile_/ {count += $1} END {print count}' "$out/$stem.stat.txt")
+  [ -n "$unit_cells" ] || fail "no cell count of $unit in $out/$stem.stat.txt"
+  flatten_kb=$(awk -F': ' '/Maximum resident/ {print $2}' "$out/${stem}_time.txt")
   echo "gate-sim: $unit has $unit_cells cells, flattened in at most $((flatten_kb / 1024)) MiB"
   gate_cells=$((gate_cells + unit_cells))
-  gate_files+="$out/${unit}_flat.v"$'\n'
+  gate_files+="$out/${stem}_flat.v"$'\n'
 done
 flatten_time=$(($(date +%s) - start))
 echo "gate-sim: flattened $gate_cells cells in $flatten_time s"
+if [ "${GATE_FLATTEN_ONLY:-0}" = 1 ]; then
+  echo "gate-sim: flattened only, no build"
+  exit 0
+fi
+
+# Point each instance at its netlist in a copy of its parent's RTL
+parents=" "
+while read -r parent leaf stem; do
+  [ -n "$parent" ] || continue
+  [[ $parents == *" $parent "* ]] || cp "rtl/$parent.sv" "$out/rtl/$parent.sv" || fail "no RTL of $parent"
+  parents+="$parent "
+  python3 - "$out/rtl/$parent.sv" "$leaf" "$stem" <<'EOT' || fail "could not point $leaf of $parent at $stem"
+import re
+import sys
+
+path, instance, module = sys.argv[1:]
+text = open(path).read()
+found = list(re.finditer(r"\bysmt_\w+(?=(\s*#\s*\([^;]*?\))?\s+" + instance + r"\s*\()", text))
+if len(found) != 1:
+    sys.exit(f"gate-sim: {len(found)} instances {instance} in {path}")
+open(path, "w").write(text[: found[0].start()] + module + text[found[0].end() :])
+EOT
+done <<<"$instances"
 
 # Replace the RTL of the units by their netlists and the macro models
 # The RTL still passes its parameters to the netlists, which have them fixed.
 {
-  if [ "$units" = ysmt_engine ]; then
+  if [ "$units" = "$top" ]; then
     echo "+incdir+rtl"
     echo "rtl/ysmt_pkg.sv"
   else
-    for unit in $units; do
-      echo "rtl/$unit.sv"
-    done | grep -vxF -f - rtl/ysmt_engine.f
+    while read -r file; do
+      name=$(basename "$file" .sv)
+      if [[ " $units " == *" $name "* ]]; then
+        continue
+      elif [[ $parents == *" $name "* ]]; then
+        echo "$out/rtl/$name.sv"
+      else
+        echo "$file"
+      fi
+    done <rtl/ysmt_engine.f
   fi
   echo "dv/gate/ysmt_gate_regfile.v"
   echo -n "$gate_files"
@@ -171,7 +235,7 @@ echo "gate-sim: building the testbench and running $test, $YSMT_JOBS jobs"
 split=${GATE_SPLIT:---output-split 100000 --output-split-cfuncs 5000}
 start=$(date +%s)
 YSMT_BUILD=$out YSMT_FILELIST=$out/engine.f YSMT_TOP_OPT=${GATE_OPT:--O0} \
-  YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL --x-initial unique --x-assign unique -Wno-PINNOTFOUND $split $defines" \
+  YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL $gate_defines--x-initial unique --x-assign unique -Wno-PINNOTFOUND $split $defines" \
   YSMT_RUN_ARGS="+verilator+rand+reset+2" TEST_TIMEOUT=${GATE_TIMEOUT:-3600} \
   setsid /usr/bin/time -v -o "$out/run_time.txt" bash dv/scripts/run_top.sh "$test" \
   >"$out/run_top.log" 2>&1 &
@@ -225,6 +289,7 @@ cpp_mb=$(du -sm --apparent-size "$out/obj" | awk '{print $1}')
 
 # Summarize
 {
+  echo "group: ${group:-none}"
   echo "netlist: $netlist"
   echo "netlist cells: $cells, of which $macros are register-file macros"
   echo "units at gate level: $units"

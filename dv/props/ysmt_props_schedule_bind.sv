@@ -35,6 +35,9 @@ bind ysmt_select ysmt_props_select #(
     .winner_i   (winner)
 );
 
+// Leave out the cone checker of a queue that runs at gate level, because it probes the
+// queue's grants
+`ifndef YSMT_GATE_IQ0
 bind ysmt_schedule ysmt_props_cone #(
     .Entries (Iq0Entries),
     .NumPorts(2)
@@ -46,7 +49,9 @@ bind ysmt_schedule ysmt_props_cone #(
     .issue_valid_i ({issue_o[PortAluBr].valid, issue_o[PortAlu0].valid}),
     .dropped_i     (dropped[PortAluBr:PortAlu0])
 );
+`endif
 
+`ifndef YSMT_GATE_IQ1
 bind ysmt_schedule ysmt_props_cone #(
     .Entries (Iq1Entries),
     .NumPorts(2)
@@ -58,7 +63,9 @@ bind ysmt_schedule ysmt_props_cone #(
     .issue_valid_i ({issue_o[PortMdu].valid, issue_o[PortAlu1].valid}),
     .dropped_i     (dropped[PortMdu:PortAlu1])
 );
+`endif
 
+`ifndef YSMT_GATE_MQ
 bind ysmt_schedule ysmt_props_cone #(
     .Entries (MqEntries),
     .NumPorts(2)
@@ -70,7 +77,9 @@ bind ysmt_schedule ysmt_props_cone #(
     .issue_valid_i ({issue_o[PortStore].valid, issue_o[PortLoad].valid}),
     .dropped_i     (dropped[PortStore:PortLoad])
 );
+`endif
 
+`ifndef YSMT_GATE_FQ
 bind ysmt_schedule ysmt_props_cone #(
     .Entries (FqEntries),
     .NumPorts(1)
@@ -82,3 +91,4 @@ bind ysmt_schedule ysmt_props_cone #(
     .issue_valid_i (issue_o[PortFp].valid),
     .dropped_i     (dropped[PortFp])
 );
+`endif

@@ -570,12 +570,15 @@ module ysmt_tb_share
 
   // Note which pools of the engine cover their minimums, from its partition checker
   // Its MinimumsKept assertion keeps a covered pool covered until a share or mode write or a wake.
+  // A partition netlist has no checker, so every pool counts as covered, as after reset.
   function automatic void take_coverage();
+`ifndef YSMT_GATE_PARTITION
     for (int h = CoverLag - 1; h > 0; h--) covered_history[h] = covered_history[h-1];
     for (int r = 0; r < NumResources; r++) begin
       covered_history[0][r] =
           ysmt_tb_top.u_engine.u_rename_dispatch.u_partition.u_props_partition.covered[r];
     end
+`endif
   endfunction
 
   // Resource the next micro-op needs whose pool did not cover its minimums in one of the last

@@ -876,7 +876,9 @@ module ysmt_tb_top;
 
   // Check the covered pools from the drained switch on
   // Every pool must cover its minimums in every cycle from the MODE write on, so that the
-  // partition checker checks the minimum of every running thread from the first choice.
+  // partition checker checks the minimum of every running thread from the first choice. A
+  // partition netlist has no checker, so a test with a drained switch fails at gate level.
+`ifndef YSMT_GATE_PARTITION
   always @(negedge clk) begin
     logic [NumResources-1:0] covered;
     if (rst_n && drained_switch_woken) begin
@@ -898,6 +900,7 @@ module ysmt_tb_top;
       end
     end
   end
+`endif
 
   // Read the list NAME:VALUE,... of +reg_writes
   // NAME is age (RENAME_AGE) or mode (MODE). An item waits for a thread passed over under its ROB
