@@ -1802,16 +1802,46 @@ RTL of the same units. Each unit's modules are first copied out of the netlist,
 so Yosys reads only that unit. Verilator does not read the UDP tables of the
 platform's flop models, so the Liberty functions are used instead. After
 flattening, the former ports of the inner units are split into single bits, so
-that Verilator sees no loop through a bus. A unit with several instances (a
-free list, a busy table, an issue queue) has one netlist module per instance
-and cannot be named.
+that Verilator sees no loop through a bus.
+
+You name a unit in one of two ways:
+
+* By its module (``ysmt_rob``), when the engine has one instance of it. The
+  netlist then replaces the RTL file of the module.
+* By its instance path below the top (``u_schedule.u_iq0``). Every module of the
+  netlist is named after its instance path, so this works for a unit with
+  several instances (a free list, a busy table, an issue queue) too. The
+  netlist gets a module of its own (``ysmt_gate_iq0``), and a copy of the
+  parent's RTL (``rtl/ysmt_schedule.sv``) in the build folder instantiates it
+  in place of the RTL module. The other instances stay RTL.
+
+An instance taken by its path also defines ``YSMT_GATE_<NAME>`` (for example
+``YSMT_GATE_IQ0`` or ``YSMT_GATE_PARTITION``), which leaves out the checkers
+that probe inside it. For a queue that is its cone checker. For the partition
+unit it is the testbench's use of the partition checker, so the share model
+counts every pool as covered, as after reset, and a test with a drained switch
+to static mode fails. A checker bound to a module (``ysmt_props_free_list``,
+``ysmt_props_issue_queue``, ``ysmt_props_select``, ``ysmt_props_partition``)
+binds only to the RTL instances of that module, so it does not run on a unit at
+gate level.
+
+``dv/gate/groups.txt`` lists groups of units with one line per group: its name,
+its test, its memory limit in MiB and its units by instance path. With
+``GATE_GROUP`` set, ``make gate-sim`` runs that group in
+``build/gate/<group>``. ``make gate-groups`` runs every group of the list, or
+those named in ``GATE_GROUPS``, one after the other, and writes one line per
+group to ``build/gate/groups.txt``. With ``GATE_FLATTEN_JOBS`` above 1 it first
+flattens the units of that many groups side by side (``GATE_FLATTEN_ONLY=1``
+of the script), each Yosys run under the limit of its group, so you must check
+that the limits of the groups flattened together fit the machine. The groups
+are then built and run one at a time, reusing the flattened units.
 
 The testbench is built with ``YSMT_GATE_LEVEL`` defined. This leaves out the
 cover points of ``ysmt_tb_cover`` and the checkers bound into ``ysmt_engine``
 (``ysmt_props_retire`` and both ``ysmt_props_regs``), because they probe units
 inside the engine. Checkers bound to a unit that stays RTL still run. The
 checker of ``ysmt_partition`` probes its internal signals, so the partition
-unit cannot be taken at gate level. The build uses ``--x-initial unique
+unit can be taken only by its path (``u_rename_dispatch.u_partition``). The build uses ``--x-initial unique
 --x-assign unique``, and the test runs with ``+verilator+rand+reset+2``, so
 every flop of the netlist and of the RTL starts from a random value. One
 four-thread test runs (``GATE_TEST``, ``mt4_random`` by default), with the
@@ -1831,14 +1861,22 @@ variables change the defaults:
 Variable               Meaning
 =====================  ============================================================
 ``GATE_SYNTH``         Synthesis folder (``build/syn/engine``)
-``GATE_UNITS``         Units taken at gate level (the netlist's top)
-``GATE_TEST``          Test of ``dv/tests/tests.list`` (``mt4_random``)
-``GATE_OUT``           Build folder (``build/gate/sim``)
+``GATE_GROUP``         Group of ``dv/gate/groups.txt``, which sets the units, the
+                       test and the memory limit (none)
+``GATE_UNITS``         Units taken at gate level (those of the group, or the
+                       netlist's top)
+``GATE_TEST``          Test of ``dv/tests/tests.list`` (that of the group, or
+                       ``mt4_random``)
+``GATE_OUT``           Build folder (``build/gate/<group>``, or
+                       ``build/gate/sim``)
 ``GATE_OPT``           C++ optimization of the testbench (``-O0``)
 ``GATE_SPLIT``         Verilator's split options (``--output-split 100000
                        --output-split-cfuncs 5000``)
 ``GATE_MEMORY_LIMIT``  Memory limit in MiB of each Yosys run and of the build
-                       and test together (10240)
+                       and test together (that of the group, or 10240)
+``GATE_FLATTEN_ONLY``  Stop after flattening when 1 (0)
+``GATE_GROUPS``        Groups run by ``make gate-groups`` (every group)
+``GATE_FLATTEN_JOBS``  Groups that ``make gate-groups`` flattens side by side (1)
 ``GATE_LIMIT``         Limit of the build and test in seconds (5400)
 ``GATE_TIMEOUT``       Limit of the test alone in seconds (3600)
 =====================  ============================================================
