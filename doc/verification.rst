@@ -1877,6 +1877,8 @@ Variable               Meaning
 ``GATE_FLATTEN_ONLY``  Stop after flattening when 1 (0)
 ``GATE_GROUPS``        Groups run by ``make gate-groups`` (every group)
 ``GATE_FLATTEN_JOBS``  Groups that ``make gate-groups`` flattens side by side (1)
+``GATE_UNTIL``         Time of day by which ``make gate-groups`` ends every
+                       build, and after which it starts no group (none)
 ``GATE_LIMIT``         Limit of the build and test in seconds (5400)
 ``GATE_TIMEOUT``       Limit of the test alone in seconds (3600)
 =====================  ============================================================
