@@ -1928,7 +1928,99 @@ line of a report is missing.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-.. table:: Gate-level runs
+The groups of ``dv/gate/groups.txt`` ran on the netlist of run H of ``make
+synth-engine``, which has 641,259 cells with 23 macros and meets 3.125 ns
+before placement with 97 ps of slack. They were run with this command, on
+cores 2 to 7 of a machine shared with other builds (load average 3 to 13):
+
+.. code-block:: sh
+
+   YSMT_JOBS=4 GATE_FLATTEN_JOBS=5 GATE_UNTIL="13:10 UTC" \
+     make gate-groups GATE_SYNTH=<tree>/build/syn/engine
+
+The five groups were flattened side by side in 175 to 218 s, each Yosys run in
+at most 2,348 MiB (the reorder buffer). The groups were then built and run one
+at a time, smallest first. The table gives every unit instance with its cells
+in the netlist, the cells of its inner select units and RAMs included.
+
+.. table:: Unit instances of the run H netlist and their groups
+
+   ======================================  ========  ======  ==================
+   Instance                                Cells     Macros  Group
+   ======================================  ========  ======  ==================
+   ``u_commit_recovery.u_rob``             166,480   12      ``rob``
+   ``u_rename_dispatch.u_int_free_list``   69,953    0       ``int_free_iq0``
+   ``u_schedule.u_iq0``                    59,129    0       ``int_free_iq0``
+   ``u_rename_dispatch.u_fp_free_list``    53,351    0       ``map_mq_fp_free``
+   ``u_schedule.u_mq``                     45,529    0       ``map_mq_fp_free``
+   ``u_rename_dispatch.u_map_table``       43,757    0       ``map_mq_fp_free``
+   ``u_rename_dispatch.u_int_busy_table``  36,767    0       ``busy_queues``
+   ``u_schedule.u_iq1``                    30,914    0       ``busy_queues``
+   ``u_schedule.u_fq``                     29,002    0       ``busy_queues``
+   ``u_rename_dispatch.u_fp_busy_table``   28,021    0       ``busy_queues``
+   ``u_rename_dispatch.u_rename``          24,407    0       ``control``
+   ``u_rename_dispatch.u_partition``       12,191    0       ``control``
+   ``u_commit_recovery.u_recovery``        11,620    0       ``control``
+   ``u_regs``                              6,731     0       ``control``
+   ``u_rename_dispatch.u_dispatch``        5,691     0       ``control``
+   ``u_commit_recovery.u_retire``          4,859     0       ``control``
+   ``u_schedule.u_replay``                 3,664     0       ``control``
+   ``u_schedule.u_issue_stage``            3,049     0       ``control``
+   ``u_rename_dispatch.u_checkpoint``      2,854     11      ``control``
+   ``u_commit_recovery.u_rob_commit``      1,919     0       ``control``
+   ``u_schedule.u_wakeup``                 1,367     0       ``control``
+   ``u_rename_dispatch`` (own logic)       4         0       None
+   Whole engine                            641,259   23
+   ======================================  ========  ======  ==================
+
+The four AND2 cells of ``u_rename_dispatch`` itself are in no unit, so they
+have not run at gate level. The other cluster modules and the top hold no cells.
+
+.. table:: Gate-level groups on the run H netlist (``make gate-groups``)
+
+   ==================  ========  ==========  ==========  ==========  ==========================
+   Group               Cells     Build and   Verilator   All         ``mt4_random``
+                                 test        peak        processes
+                                                         peak
+   ==================  ========  ==========  ==========  ==========  ==========================
+   ``control``         78,352    343 s       2,102 MiB   4,966 MiB   Passed, 2,065 cycles,
+                                                                     2,914 retire slots
+   ``busy_queues``     124,704   463 s       3,436 MiB   6,339 MiB   Passed, 2,065 cycles,
+                                                                     2,914 retire slots
+   ``int_free_iq0``    129,082   539 s       3,841 MiB   7,555 MiB   Passed, 2,065 cycles,
+                                                                     2,914 retire slots
+   ``map_mq_fp_free``  142,637   583 s       4,231 MiB   8,009 MiB   Passed, 2,065 cycles,
+                                                                     2,914 retire slots
+   ``rob``             166,480   612 s       4,350 MiB   7,735 MiB   Passed, 2,065 cycles,
+                                                                     2,914 retire slots
+   ==================  ========  ==========  ==========  ==========  ==========================
+
+Each group ran under the memory limit of its line (8,192 MiB for ``control``,
+11,264 MiB for the others). The machine as a whole used at most 10,527 MiB
+while the groups ran (sampled every 30 s). Every test that ran took 7 to 8 s
+and gave the cycle and retire counts of the RTL built with the same options
+(``+define+YSMT_GATE_LEVEL``, ``--x-initial unique``, ``-O0`` and
+``+verilator+rand+reset+2``), which passed ``mt4_random`` in 2,065 cycles with
+2,914 retire slots. The build times are mostly Verilator's, whose conversion
+took 167 to 342 s of each.
+The reorder buffer ran with its twelve ``fakeregfile_64x64`` models, and the
+checkpoint with its eleven ``fakeregfile_32x46`` models, so every macro model
+has run at gate level. Every unit instance of the netlist has run in place of
+its RTL in one four-thread test against Spike, each group in its own build.
+The whole netlist has not run in one build.
+
+``mt4_random`` runs ALU, multiply, divide, load, store, FP move and sign
+instructions, branches and jumps on four threads with 20 % mispredicts. It has
+no load misses or conflicts, so the replay unit replays nothing, and it makes
+no share, mode or ``RENAME_AGE`` writes, so the partition unit runs with the
+shares from reset. The checkers that a group leaves out are those of the units
+it takes (Gate-level checks above), among them the cone checker of every queue
+and the partition checker.
+
+Run F
+^^^^^
+
+.. table:: Gate-level runs on the run F netlist
 
    ==================  ============================  ==================================================
    Target              Netlist at gate level         Result
@@ -1977,8 +2069,8 @@ below.
    ======================================  ==============================
 
 The checkpoint's macros (``fakeregfile_32x46``) have run in this test. The
-model of ``fakeregfile_64x64`` (the trace RAMs of the reorder buffer) has not,
-because the reorder buffer has not run at gate level.
+model of ``fakeregfile_64x64`` (the trace RAMs of the reorder buffer) first ran
+in the ``rob`` group on the run H netlist.
 
 The commit and recovery cluster (``ysmt_commit_recovery``) holds the reorder
 buffer and its trace RAMs. Its flattening took 533 s and at most 3,921 MiB. In
@@ -1986,8 +2078,8 @@ a first run the kernel stopped Verilator for lack of memory at 4.3 GB, when
 the shared machine had none left. In a second run with
 ``GATE_MEMORY_LIMIT=6144``, Verilator took 5,745 MiB and wrote 159 MB of C++
 in 12 minutes, and the run was stopped when the first compile jobs brought the
-sum to 6,194 MiB. So the reorder buffer and the model of
-``fakeregfile_64x64`` have not run at gate level.
+sum to 6,194 MiB. The reorder buffer alone ran on the run H netlist in at
+most 7,735 MiB with four compile jobs.
 
 The whole engine does not fit this machine. Scaled from the cluster by cells,
 flattening the engine would take about 14 GB in Yosys and building it at least
