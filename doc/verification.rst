@@ -1997,12 +1997,13 @@ have not run at gate level. The other cluster modules and the top hold no cells.
 
 Each group ran under the memory limit of its line (8,192 MiB for ``control``,
 11,264 MiB for the others). The machine as a whole used at most 10,527 MiB
-while the groups ran (sampled every 30 s). Every test that ran took 7 to 8 s
-and gave the cycle and retire counts of the RTL built with the same options
+while the groups ran (sampled every 30 s). Every test took 7 to 12 s and
+gave the cycle and retire counts of the RTL built with the same options
 (``+define+YSMT_GATE_LEVEL``, ``--x-initial unique``, ``-O0`` and
 ``+verilator+rand+reset+2``), which passed ``mt4_random`` in 2,065 cycles with
-2,914 retire slots. The build times are mostly Verilator's, whose conversion
-took 167 to 342 s of each.
+2,914 retire slots. Verilator, its C++ compile included, took 332 to 591 s of
+each build.
+
 The reorder buffer ran with its twelve ``fakeregfile_64x64`` models, and the
 checkpoint with its eleven ``fakeregfile_32x46`` models, so every macro model
 has run at gate level. Every unit instance of the netlist has run in place of
