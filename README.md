@@ -29,13 +29,12 @@ runs lint, elaboration, coverage of every unit and top-level test, the formal
 proofs and the mutant table (Build and test). The results table gives each
 figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
-figure. Six units are laid out and pass, three of them with the budgets of the
-current engine run (run G), and the others are not laid out yet. The
-gate-level test ran on nine units of an earlier netlist in place of their RTL,
-not on the whole netlist. Engine run G misses 3.125 ns before placement by
-16 ps on one input path, whose logic was changed after it and has been
-measured only in a unit run since. No known issue is a data corruption or a
-hang.
+figure. Engine run H of the current design meets 3.125 ns before placement.
+Six units are laid out and pass, three of them with the budgets of run G, and
+the others are not laid out yet. Every unit of the run H netlist ran at gate
+level in one of five groups, each group in place of its RTL in a four-thread
+test against Spike, but the whole netlist never ran in one build. No known
+issue is a data corruption or a hang.
 
 ## Features on main
 
@@ -93,7 +92,7 @@ hang.
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units (`make synth-<unit>`), of the whole engine (`make synth-engine`) and of the LSU (`make synth-lsu`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
 | `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`), or the flat budgets for a unit of the LSU (`ysmt_lsu_<unit>`, none laid out yet); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
-| `make gate-sim`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
+| `make gate-sim`, `make gate-groups`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test (`GATE_UNITS` names units by module or instance path), every group of `dv/gate/groups.txt` in turn, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
 The larger ones are laid out with fewer entries and the same ports: the reorder
@@ -186,7 +185,7 @@ layout, the replay model, the verification plan and the design review table.
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 13 of 14 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the age guard's rule (k-induction, with its cover run), the register partition's cover runs on the narrowed front end (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 5 and is a listed known failure (`NOCOVER`); the age guard, register partition and retire order runs were last run with `bash scripts/formal.sh` naming them, the others in the last whole `make formal` | `make formal` |
 | Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 56 rows. Engine, 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived. LSU, 16 rows (m45 to m60): 16 killed, none waived | `make mutants` (the LSU rows with `bash scripts/mutants.sh m45 ... m60`) |
 | Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
-| Engine netlist (run F) in a four-thread top-level test against Spike, Verilator | passes | the whole netlist did not fit the machine's memory; nine units of it (recovery, retire, commit, registers, dispatch, checkpoint with its 11 macros, issue stage, replay, wakeup; 41,225 cells) in place of their RTL pass `mt4_random` (2,065 cycles, 2,914 retire slots) | `make gate-sim` with `GATE_UNITS` |
+| Engine netlist (run H, 641,259 cells) in a four-thread top-level test against Spike, Verilator | passes | every unit instance, in one of five groups of 78,352 to 166,480 cells in place of its RTL, passes `mt4_random` (2,065 cycles and 2,914 retire slots, as the RTL); the reorder buffer group with its 12 `fakeregfile_64x64` models took 612 s and at most 7,735 MiB; 4 cells of `u_rename_dispatch` belong to no unit; the whole netlist was not built in one test | `make gate-groups` (dv/gate/groups.txt) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
 | Worst slack of the whole engine before placement, 641,259 cells (run H, the current design) | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
@@ -223,18 +222,17 @@ are listed in `dv/tests/known_failures.list` and below.
   ideal clock, no wires, the slow corner only, hold not checked. The layouts
   below were made with run G budgets, and no layout has used the run H
   budgets yet.
-- The netlist of the gate-level checks is that of run F, from before the age
-  guard chose the oldest aged thread. Run G was not simulated at gate level,
-  because its layouts had the machine.
-- `make gate-sim` has not run on the whole engine netlist. Yosys was stopped
-  for lack of memory at 5.7 GB while reading it, and scaled from the commit
-  and recovery cluster the engine needs about 14 GB to flatten and at least
-  18 GB to build in Verilator. Nine units of the run F netlist (41,225 cells,
-  among them the checkpoint with its 11 `fakeregfile_32x46` macros) pass
-  `mt4_random` in place of their RTL. The commit and recovery cluster
-  (184,278 cells) was stopped at its 6 GB memory limit, so the reorder buffer
-  and the `fakeregfile_64x64` model have not run at gate level. Gate-level
-  builds leave out the cover points and the checkers bound into the engine.
+- `make gate-x` was last run on the run F netlist, from before the age guard
+  chose the oldest aged thread, and not on run H.
+- `make gate-sim` has not run on the whole engine netlist in one build, which
+  needs more memory than the machine's 24 GB. Every unit of run H ran at gate
+  level in one of five groups (`dv/gate/groups.txt`, at most 8,009 MiB each)
+  in `mt4_random` only, on one seed, with no load misses, so the replay unit
+  replayed nothing, and with no share, mode or `RENAME_AGE` writes. Units met
+  other gate-level units only inside their own group. The checkers inside a
+  gate-level unit and the cover points and checkers bound into the engine are
+  left out, and with the partition unit at gate level the share model counts
+  every pool as covered.
 - `make gate-x` checks idle inputs only. An unknown value that reaches an
   output later, under traffic, is not looked for.
 - `regs_partition`, the proof that every physical register is in exactly one
