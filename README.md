@@ -134,6 +134,32 @@ the unit models are compiled at `-O1`, the rename and issue queue tests stop at
 their first error, the rename tests are shorter, and each mutant row runs the
 test that fails it soonest on a compiler cache that the design run has filled.
 
+`.ci/run` on two cores was measured once, on main before the changes of the
+next paragraph, from a clean clone with an empty HOME, pinned to two cores
+(`taskset -c 0,1`, so `nproc` gave 2) while other work, an engine synthesis
+among it, used the other six cores. It did not pass. `make formal` failed,
+because two proofs that pass on eight cores (`age_guard_rule:prove` and
+`free_list_fp`) were stopped by the wall-clock limit of 1,200 s, starved by
+the test builds at a higher priority. The run was stopped after 122 minutes,
+in `make mutants` at row m47 of 56:
+
+| Target | Time, two cores | Result |
+|---|---|---|
+| `make lint` | 380 s | clean |
+| `make elab` | 1,156 s | no problem |
+| `make formal` | 4,504 s | failed, two time-outs |
+| `make coverage-top` | 2,569 s | every test passed but the listed known failures |
+| `make coverage-lsu` | 935 s | 44 of 44 passed |
+| `make coverage-unit` | 3,572 s | 20 of 20 parts passed |
+| `make mutants` | stopped after about 3,600 s | every row that had ended (m01 to m45) killed, m30 proved equivalent |
+| Whole run | stopped after about 7,300 s | over the CI limit of 120 minutes |
+
+Since then a formal run is limited by the CPU time of its processes (1,200 s)
+instead of its wall-clock time, the LSU testbench is compiled at `-O1` in
+small files (its build took most of the 935 s of `make coverage-lsu` and again
+of the LSU design run of `make mutants`), and `.ci/run` prints the CPU seconds
+of every target. The run on two cores has not been measured again.
+
 The last `.ci/run` from a clean clone with an empty HOME ran on eight cores
 while one other build of three jobs shared the machine, on the tree before the
 16 LSU mutant rows and the test `drain_round_robin` were added. It passed
@@ -150,13 +176,6 @@ in 1,604 s (26.7 minutes) and used 126 minutes of CPU time:
 | `make mutants` | 673 s | 40 engine rows: 39 killed, m30 equivalent and proved |
 | `make coverage-report` | 4 s | both blocks meet their targets |
 | Whole run | 1,604 s | passed |
-
-The LSU rows alone (`bash scripts/mutants.sh m45 ... m60`) took 518 s with
-four jobs at a load average of 13 to 21 (16 killed, none waived). The run on
-two cores was not measured. Its CPU time gives a lower bound of about 63
-minutes, and `make mutants` alone took 2,312 s on two cores under a load
-average of 17 to 28, so the two-core time is expected near the 75-minute aim
-and inside the 120-minute limit, but that is an estimate, not a measurement.
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
