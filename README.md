@@ -95,9 +95,15 @@ issue is a data corruption or a hang.
 | `make gate-sim`, `make gate-groups`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test (`GATE_UNITS` names units by module or instance path), every group of `dv/gate/groups.txt` in turn, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
-The larger ones are laid out with fewer entries and the same ports: the reorder
-buffer with 2 rows per bank (8 entries of 256) and IQ0 with 8 of its 24
-entries (doc/synthesis.rst, Layout).
+The larger ones are laid out at a reduced size set in `syn/pnr/config.mk`: the
+reorder buffer with 2 rows per bank (8 entries of 256), IQ0 with 8 of its 24
+entries, MQ with 16 of 32, both free lists with 128 registers and the map
+table with the maps of two threads held (doc/synthesis.rst, Layout). IQ0, MQ
+and the map table keep every port width. The index, sequence and count ports
+of the reduced reorder buffer and `free_o` of the reduced free lists are
+narrower than in the engine, and the reduced free lists (about 38,700 cells)
+are over the aim of 25,000 cells. The budgets of engine run H are kept in
+`syn/budgets`, so `make pnr` needs no engine run of its own.
 
 The test command is `make lint elab coverage formal mutants`. The coverage
 runs are the test runs, so the suites do not run twice: their verdicts are
