@@ -793,15 +793,11 @@ cells and macros.
                                                                                                                                detailed routing (95 violations
                                                                                                                                left), to leave the machine to a
                                                                                                                                CI run
-   ``ysmt_rob_commit``     Full              2,985     451      389      98       467      38       0      40        Run E     Pass. Not timed with the run G
-                                                                                                                               budgets, because its layout was
-                                                                                                                               not kept
+   ``ysmt_rob_commit``     Full              2,985     451      424      98       520      36       0      22        Run H     Pass
    ``ysmt_replay``         Full              5,141     670      357      60       618      25       0      86        Run F     Pass. Not timed with the run G
                                                                                                                                budgets, because its layout was
                                                                                                                                not kept
-   ``ysmt_wakeup``         Full              1,736     231      307      59       307      26       0      42        Run F     Pass. Not timed with the run G
-                                                                                                                               budgets, because its layout was
-                                                                                                                               not kept
+   ``ysmt_wakeup``         Full              1,736     231      278      59       278      26       0      15        Run H     Pass
    ``ysmt_dispatch``       Full              9,334                                                                   Run F     Stopped in detailed routing for
                                                                                                                                lack of memory (6.1 GB). Its RTL
                                                                                                                                changed after run G, so it waits
