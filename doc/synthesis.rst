@@ -830,7 +830,7 @@ cells and macros.
                                                                                                                                laid out
    ``ysmt_fq``             Full                                                                                                Not laid out
    ``ysmt_regs``           Full                                                                                                Not laid out
-   ``ysmt_issue_stage``    Full              3880      697      451      103      632      40       0      36        Run H     Pass
+   ``ysmt_issue_stage``    Full              3,880     697      451      103      632      40       0      36        Run H     Pass
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
 The cell counts come from the synthesis step of the flow, which maps with the
