@@ -794,15 +794,14 @@ cells and macros.
                                                                                                                                left), to leave the machine to a
                                                                                                                                CI run
    ``ysmt_rob_commit``     Full              2,985     451      424      98       520      36       0      22        Run H     Pass
-   ``ysmt_replay``         Full              5,141     670      357      60       618      25       0      86        Run F     Pass. Not timed with the run G
-                                                                                                                               budgets, because its layout was
-                                                                                                                               not kept
+   ``ysmt_replay``         Full              5,141     671      447      61       708      26       0      23        Run H     Pass
    ``ysmt_wakeup``         Full              1,736     231      278      59       278      26       0      15        Run H     Pass
-   ``ysmt_dispatch``       Full              9,334                                                                   Run F     Stopped in detailed routing for
-                                                                                                                               lack of memory (6.1 GB). Its RTL
-                                                                                                                               changed after run G, so it waits
-                                                                                                                               for an engine run of the new
-                                                                                                                               design
+   ``ysmt_dispatch``       Full              10,124                                                                  Run H     Stopped in the first iteration of
+                                                                                                                               detailed routing (1,189 violations
+                                                                                                                               at 70 %) to leave the machine to a
+                                                                                                                               CI run. Run F: stopped in detailed
+                                                                                                                               routing for lack of memory (6.1
+                                                                                                                               GB)
    ``ysmt_rob``            2 rows            19,857                                                                  Run F     Flat budgets: stopped in detailed
                                                                                                                                routing for lack of memory. Run F
                                                                                                                                budgets: stopped in placement for
@@ -855,8 +854,15 @@ two cores each, from a queue, beside builds and simulations of other work at a
 load average of 13 to 31 on eight cores. Detailed routing took 4.3 to 5.4 GB
 per unit. The queue was stopped before its other units started, so that a CI
 run had the machine, and the checkpoint unit was stopped in detailed routing
-for it. The units not laid out are left for later runs, and a layout that
-misses gets its path fixed in the RTL and one more run.
+for it.
+
+The layouts with run H budgets ran three at a time with two cores each, from
+the same queue, with nothing larger than a lint run beside them, at a load
+average of about 5. Each took 15 to 36 minutes, two to three times faster than
+the units of the same size under the earlier load, and the issue stage peaked
+at 5.1 GB. The queue was stopped before the CI run of the tree. The units not
+laid out are left for later runs, and a layout that misses gets its path fixed
+in the RTL and one more run.
 
 Flow check with flat budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

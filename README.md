@@ -30,8 +30,8 @@ proofs and the mutant table (Build and test). The results table gives each
 figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
 figure. Engine run H of the current design meets 3.125 ns before placement.
-Six units are laid out and pass, three of them with the budgets of run G, and
-the others are not laid out yet. Every unit of the run H netlist ran at gate
+Seven units are laid out and pass, four with the budgets of run H and three
+with those of run G, and the others are not laid out yet. Every unit of the run H netlist ran at gate
 level in one of five groups, each group in place of its RTL in a four-thread
 test against Spike, but the whole netlist never ran in one build. No known
 issue is a data corruption or a hang.
@@ -215,10 +215,8 @@ layout, the replay model, the verification plan and the design review table.
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
 | Worst slack of the whole engine before placement, 641,259 cells (run H, the current design) | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
 | Worst slack of the whole engine before placement, 642,358 cells (run G, before the thread choice took the admitted length only as a select) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register | `make synth-engine` (run G) |
+| Layouts of `ysmt_wakeup` (1,736 cells), `ysmt_rob_commit` (2,985), `ysmt_issue_stage` (3,880) and `ysmt_replay` (5,141) at full size with budgets from engine run H | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all four pass: worst setup 278 ps WC (wakeup), worst hold 26 ps BC (wakeup and replay), 0 DRC, 15 to 36 minutes each | `PNR_UNIT=<unit> make pnr` |
 | Layouts of `ysmt_partition` (18,909 cells), `ysmt_recovery` (12,868) and `ysmt_retire` (5,441) at full size with budgets from engine run G | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all three pass: worst setup 14 ps WC (partition), worst hold 6 ps BC (recovery), 0 DRC | `PNR_UNIT=<unit> make pnr` |
-| Layout of `ysmt_rob_commit` at full size (2,985 cells, 451 um^2) with budgets from engine run E | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 389 ps WC and 467 ps BC, hold 98 ps WC and 38 ps BC, 0 DRC, 40 min | `PNR_UNIT=ysmt_rob_commit make pnr` |
-| Layout of `ysmt_wakeup` at full size (1,736 cells, 231 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 307 ps WC and 307 ps BC, hold 59 ps WC and 26 ps BC, 0 DRC, 42 min | `PNR_UNIT=ysmt_wakeup make pnr` |
-| Layout of `ysmt_replay` at full size (5,141 cells, 670 um^2) with budgets from engine run F | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass: setup 357 ps WC and 618 ps BC, hold 60 ps WC and 25 ps BC, 0 DRC, 86 min | `PNR_UNIT=ysmt_replay make pnr` |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
@@ -229,17 +227,18 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- The design is laid out in part only. Six units pass `make pnr`: the
-  partition unit (18,909 cells, 14 ps of setup slack at WC), `ysmt_recovery`
-  and `ysmt_retire` with budgets from engine run G, `ysmt_wakeup` and
-  `ysmt_replay` with those of run F, and `ysmt_rob_commit` with those of run E.
-  The last three have not been timed with the run G budgets, because their
-  layouts were not kept. `ysmt_checkpoint` was stopped in detailed routing
-  (95 violations left) to leave the machine to a CI run. `ysmt_dispatch`
-  waits for an engine run of its changed thread choice, and the reorder
-  buffer, IQ0, IQ1, MQ, FQ, rename, the map table, both free lists, both busy
-  tables, the registers and the issue stage are not laid out yet. The map
-  table is over 40,000 cells and has no reduced size yet. See
+- The design is laid out in part only. Seven units pass `make pnr`: the
+  wakeup unit, `ysmt_rob_commit`, the issue stage and `ysmt_replay` with
+  budgets from engine run H, and the partition unit (18,909 cells, 14 ps of
+  setup slack at WC), `ysmt_recovery` and `ysmt_retire` with budgets from
+  run G. `ysmt_dispatch` was stopped in its first iteration of detailed
+  routing with run H budgets (1,189 violations at 70 %) to leave the machine
+  to the CI run of the tree. `ysmt_checkpoint` was
+  stopped in detailed routing with run G budgets (95 violations left) and has
+  not run again. The reorder buffer, IQ0, IQ1, MQ, FQ, rename, the map table,
+  both free lists, both busy tables and the registers are not laid out yet.
+  The reduced reorder buffer and free lists have narrower ports than in the
+  engine, and the reduced free lists are over the aim of 25,000 cells. See
   doc/synthesis.rst, Layout.
 - Engine run H (`make synth-engine`, doc/synthesis.rst) meets 3.125 ns before
   placement with 97 ps of slack, after run G had missed by 16 ps on the input
