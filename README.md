@@ -164,24 +164,28 @@ Since then a formal run is limited by the CPU time of its processes (1,200 s)
 instead of its wall-clock time, the LSU testbench is compiled at `-O1` in
 small files (its build took most of the 935 s of `make coverage-lsu` and again
 of the LSU design run of `make mutants`), and `.ci/run` prints the CPU seconds
-of every target. The run on two cores has not been measured again.
+of every target. The run on two cores has not been measured again. The
+CPU seconds of the eight-core run below sum to 16,707, so two cores need at
+least 139 minutes, over the CI limit, and `make mutants` alone takes 10,677 of
+them.
 
-The last `.ci/run` from a clean clone with an empty HOME ran on eight cores
-while one other build of three jobs shared the machine, on the tree before the
-16 LSU mutant rows and the test `drain_round_robin` were added. It passed
-in 1,604 s (26.7 minutes) and used 126 minutes of CPU time:
+The last `.ci/run` from a clean clone with an empty HOME ran on the eight
+cores of an otherwise idle machine, on the tree of this README. It passed in
+2,439 s. The CPU seconds are those of each target's processes, which
+`.ci/run` prints, and their sum over the targets, divided by two, is a lower
+bound of the run on two cores, which was not measured on this tree:
 
-| Target | Time, eight cores | Result |
-|---|---|---|
-| `make lint` | 194 s | clean |
-| `make elab` | 222 s | no problem |
-| `make formal` | 939 s | 19 runs pass, `regs_partition:prove` a listed known failure |
-| `make coverage-top` | 416 s | every test passed but the listed known failures |
-| `make coverage-lsu` | 216 s | 43 of 43 passed |
-| `make coverage-unit` | 909 s | 20 of 20 parts passed |
-| `make mutants` | 673 s | 40 engine rows: 39 killed, m30 equivalent and proved |
-| `make coverage-report` | 4 s | both blocks meet their targets |
-| Whole run | 1,604 s | passed |
+| Target | Time, eight cores | CPU seconds | Result |
+|---|---|---|---|
+| `make lint` | 49 s | 58 | clean |
+| `make elab` | 206 s | 104 | no problem |
+| `make formal` | 664 s | 1,654 | 19 runs pass, `regs_partition:prove` a listed known failure |
+| `make coverage-top` | 369 s | 1,655 | every test passed but the 5 listed known failures |
+| `make coverage-lsu` | 160 s | 769 | 53 of 53 passed |
+| `make coverage-unit` | 722 s | 1,783 | 20 of 20 parts passed |
+| `make mutants` | 1,681 s | 10,677 | 56 rows: 55 killed, m30 equivalent and proved |
+| `make coverage-report` | under 10 s | | both blocks meet their targets |
+| Whole run | 2,439 s | | passed |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -296,9 +300,10 @@ are listed in `dv/tests/known_failures.list` and below.
 - The rename cluster test checks eligibility one way only in its static age
   cases, because a choice reordered by the guard can fill a thread's quarter,
   and the test does not model the allowances.
-- The time of `.ci/run` on two cores has not been measured. On eight cores
-  it passed in 1,604 s before the LSU mutant rows were added, which add about
-  four minutes of row time on eight cores (Build and test).
+- `.ci/run` does not fit the CI limit of 120 minutes on two cores. Main
+  before the last changes was measured there and stopped after 122 minutes
+  with a formal failure, and the CPU seconds of the last eight-core run give a
+  lower bound of 139 minutes, most of it in `make mutants` (Build and test).
 - `make coverage-unit` builds its four large testbenches (rename in both
   configurations, issue queue and schedule) with one job each beside the small
   ones, so on eight cores it used 1,228 CPU seconds in 1,114 s, and its end is
@@ -419,11 +424,11 @@ release 1.0 of the engine, and it is not laid out yet.
 | Status and hit or forwarded data | A+2 | A+2 for every load of every test | `make test-lsu` (reference model) |
 | Load-port slots taken by parked loads | at most 1 in 8 | 1 in 17 | `make test-lsu` (`l7_isolation_parked_loads`) |
 | Conflict answers caused for another thread | none | none | `make test-lsu` (`l7_isolation_parked_loads`) |
-| Oldest ready parked load executed again | within 40 cycles | 31 cycles | `make test-lsu` (`target_progress`) |
+| Oldest ready parked load executed again | within 40 cycles | 31 cycles after a fill at the ports (`target_progress`); 34 cycles at most over every test and park reason (`ParkedLoadProgress`) | `make test-lsu` |
 | A thread refetched again and again | completes its program | 600 micro-ops with 71 refetches | `make test-lsu` (`target_refetch_progress`) |
 | Litmus tests (MP, SB, LB, CoRR, CoWR, CoWW, 2+2W, with and without fences, 300 iterations each) | no outcome that RVWMO forbids | none; the relaxed outcomes occur without fences | `make test-lsu` |
-| Tests of `dv/lsu/tests.list` | all pass | 44 of 44 | `make test-lsu` |
-| Line and branch coverage of `rtl/lsu` | 90% each | 99.7% of lines (765 of 767), 99.6% of branches (246 of 247), every unit over 97%; 36 of 36 cover points of `dv/lsu/cover_points.txt` reached by their named tests | `make coverage` |
+| Tests of `dv/lsu/tests.list` | all pass | 53 of 53, the eight directed tests of the models' counterexamples (`lsu_order_*`) among them | `make test-lsu` |
+| Line and branch coverage of `rtl/lsu` | 90% each | 99.8% of lines (813 of 815), 99.6% of branches (275 of 276), every unit over 97%; 53 of 53 cover points of `dv/lsu/cover_points.txt` reached by their named tests | `make coverage` |
 | Formal proofs of allocation and release, the drain and the slot request (k-induction, reduced sizes, each with a cover run) | pass | 6 of 6 runs pass | `make formal` |
 | Ordering models | pass within five minutes each | protocol model 3,892,200 states in 215 s, pipeline model 458,368 states in 32 s | `make model` |
 | Timing before placement, 3.125 ns, ASAP7 slow corner, 175,775 cells | 0 ps or more | 90 ps (`dc_read_i` to the completions), 327 ps register to register | `make synth-lsu` |
