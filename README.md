@@ -315,7 +315,7 @@ are listed in `dv/tests/known_failures.list` and below.
   45 MB of C++, and a mutant that changes the model's class header (m37, m42,
   m44) compiles it all again, which made those rows the longest (about 190 s
   under load).
-- The scripts are 2,726 lines (`wc -l` of `scripts/`, `dv/scripts/`, `dv/lsu/run.sh`,
+- The scripts are 2,885 lines (`wc -l` of `scripts/`, `dv/scripts/`, `dv/lsu/run.sh`,
   `dv/gate/*.sh`, `syn/*.sh`, `.ci/run` and `model/run.sh`), against an aim of
   under 2,500.
 - `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
