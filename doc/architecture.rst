@@ -41,7 +41,8 @@ register block.
    \                         ``ysmt_free_list``        One per class, candidate buffer and
                                                        allocation masks per checkpoint
    \                         ``ysmt_busy_table``       One per class, ready bit per register
-   \                         ``ysmt_checkpoint``       24 map snapshots, at most eight per thread
+   \                         ``ysmt_checkpoint``       24 map snapshots, at most eight per thread,
+                                                       six in static mode
    ``ysmt_commit_recovery``  ``ysmt_rob``              Row pool, per-thread row rings, completion
                                                        status, trace RAMs
    \                         ``ysmt_rob_commit``       Commit choice and commit limits

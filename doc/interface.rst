@@ -36,7 +36,8 @@ Parameter                  Value    Meaning
 ``NumFpPregs``             192      FP physical registers
 ``RobEntries``             256      Reorder buffer entries, 64 rows of four
 ``SeqW``                   9        Sequence number width (8-bit position, wrap)
-``NumCheckpoints``         24       Map checkpoints, at most 8 per thread
+``NumCheckpoints``         24       Map checkpoints, at most 8 per thread (6 in
+                                    static mode)
 ``SqEntries``              16       LSU store-queue entries per thread
 ``SqIdxW``                 5        Store index width (4-bit entry, wrap)
 ``LoadStatusDelay``        3        Load status arrives in S+4
@@ -538,8 +539,13 @@ Reset
 ``rst_ni`` resets every control register of the engine asynchronously. While
 it is low, every valid output (``fe_accept_o``, ``redirect_o``, ``issue_o``,
 ``flush_o``, ``retire_o``, ``rf_read_o``) is low and every input is ignored. The
-first cycle after reset is a normal cycle: an APB access is served, and a
-group presented then is taken from the second cycle on. After reset the map of
+first cycle after reset is a normal cycle for the front-end channel, and a
+group presented then is taken from the second cycle on. The APB port holds
+``apb_pready_o`` low while ``rst_ni`` is low and until the first rising edge of
+``clk_i`` at which ``rst_ni`` is high, so no access phase completes in reset.
+An access phase that falls in reset or before that edge is held with wait
+states and completes in the cycle after the edge, and a write takes effect
+then. After reset the map of
 thread T holds integer x1 to x31 in physical registers 31T+1 to 31T+31 and f0
 to f31 in physical registers 32T to 32T+31, and every other physical register
 is free. A reset in mid-traffic discards everything in flight, so the front
@@ -623,8 +629,10 @@ destinations has left ``int_regs`` and ``fp_regs`` by its F+2.
 Registers
 ---------
 
-The APB slave has 32-bit registers at word addresses. ``apb_pready_o`` is
-always high, so every access takes the two APB cycles. An access to an
+The APB slave has 32-bit registers at word addresses. Out of reset
+``apb_pready_o`` is high, so every access takes the two APB cycles. It is low
+during reset and up to the first clock edge after it (see Reset), and
+``apb_pslverr_o`` and ``apb_prdata_o`` are low while it is low. An access to an
 unmapped address, or a write to a read-only register, is answered with
 ``apb_pslverr_o`` and changes nothing. The C header ``sw/ysmt_regs.h`` lists the
 same registers.
@@ -906,7 +914,10 @@ Static mode
 ``MODE`` bit 0 selects static mode. In static mode the minimum and the cap of
 every thread are a quarter of every pool (64 ROB entries, 6 IQ0, 6 IQ1, 8 MQ,
 6 FQ, 32 integer and 16 FP registers in the full build), and the share
-registers keep their values but are ignored. Every choice among threads is
+registers keep their values but are ignored. A thread also holds at most
+``NumCheckpoints / NumThreads`` checkpoints (6 in the full build, and 8 in the
+two-thread build, where the limit of eight per thread is the smaller), so a
+branch of a thread below that number always gets a checkpoint. Every choice among threads is
 round-robin:
 
 ==================  ==============================================================

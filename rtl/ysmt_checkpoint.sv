@@ -13,6 +13,8 @@ module ysmt_checkpoint
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    input logic mode_static_i,
+
     // Free checkpoint for the group in R2
     output logic                              free_valid_o,
     output cp_id_t                            free_id_o,
@@ -39,6 +41,11 @@ module ysmt_checkpoint
 );
 
   localparam int unsigned CountW = $clog2(NumCheckpoints + 1);
+
+  // Static mode gives every thread an equal part of the pool, so a thread can
+  // always find a free checkpoint below its limit whatever the others hold.
+  localparam int unsigned DynamicLimit = MaxCheckpointsPerThread;
+  localparam int unsigned StaticLimit = StaticCheckpointsPerThread;
 
   logic [NumCheckpoints-1:0] valid_q;
   logic [NumCheckpoints-1:0] valid_d;
@@ -70,7 +77,8 @@ module ysmt_checkpoint
           thread_count[thread] = thread_count[thread] + CountW'(1);
         end
       end
-      thread_full_o[thread] = (thread_count[thread] >= CountW'(MaxCheckpointsPerThread));
+      thread_full_o[thread] = mode_static_i ? thread_count[thread] >= CountW'(StaticLimit) :
+          thread_count[thread] >= CountW'(DynamicLimit);
     end
   end
 
@@ -140,10 +148,11 @@ module ysmt_checkpoint
                restore_i.valid && alloc_i |-> restore_i.thread != alloc_thread_i)
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_check
-    `YSMT_ASSERT(AtMostEightPerThread, thread_count[thread] <= CountW'(MaxCheckpointsPerThread))
+    `YSMT_ASSERT(AtMostEightPerThread, thread_count[thread] <= CountW'(DynamicLimit))
   end
 
   `YSMT_COVER(AllCheckpointsUsed, valid_q == '1)
   `YSMT_COVER(ThreadFull, thread_full_o != '0)
+  `YSMT_COVER(ThreadFullStatic, mode_static_i && thread_full_o != '0)
 
 endmodule

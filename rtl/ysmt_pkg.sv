@@ -51,6 +51,9 @@ package ysmt_pkg;
   // Checkpoints
   localparam int unsigned NumCheckpoints = 24;
   localparam int unsigned MaxCheckpointsPerThread = 8;
+  localparam int unsigned StaticCheckpointsPerThread =
+      (NumCheckpoints / NumThreads < MaxCheckpointsPerThread) ?
+      NumCheckpoints / NumThreads : MaxCheckpointsPerThread;
   localparam int unsigned CpIdW = $clog2(NumCheckpoints);
 
   // Issue queues

@@ -70,6 +70,7 @@ module ysmt_regs
   logic           [NumThreads-1:0][31:0] retired_q;
   logic           [NumThreads-1:0][31:0] issued_q;
 
+  logic                                  ready_q;
   logic                                  access;
   logic                                  write;
   logic                                  read;
@@ -88,8 +89,19 @@ module ysmt_regs
   logic                                  address_error;
   logic                                  write_error;
 
+  // Hold the port off while in reset
+  // The flop leaves reset at the first clock edge with rst_ni high, so an access
+  // phase in the first cycle after reset gets one wait state and is then served.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Decode the access phase
-  assign access = apb_psel_i && apb_penable_i;
+  assign access = apb_psel_i && apb_penable_i && ready_q;
   assign write = access && apb_pwrite_i;
   assign read = access && !apb_pwrite_i;
   assign thread_window = apb_paddr_i >= ThreadBase &&
@@ -182,7 +194,7 @@ module ysmt_regs
   end
 
   assign apb_prdata_o  = read ? read_data : '0;
-  assign apb_pready_o  = 1'b1;
+  assign apb_pready_o  = ready_q;
   assign apb_pslverr_o = access && (address_error || (apb_pwrite_i && write_error));
 
   // Write the configuration registers
@@ -289,7 +301,7 @@ module ysmt_regs
 
   `YSMT_ASSERT(ApbEnableWithSelect, apb_penable_i |-> apb_psel_i)
   `YSMT_ASSERT(ApbSetupThenAccess, (apb_psel_i && !apb_penable_i) |=> apb_psel_i && apb_penable_i)
-  `YSMT_ASSERT(ApbReadyAlways, apb_pready_o)
+  `YSMT_ASSERT(ApbErrorOnlyWhenReady, apb_pslverr_o |-> apb_pready_o)
   `YSMT_ASSERT_KNOWN(ControlKnown, thread_ctrl_q)
 
 endmodule

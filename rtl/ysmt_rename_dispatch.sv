@@ -392,6 +392,7 @@ module ysmt_rename_dispatch
   ) u_checkpoint (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .mode_static_i   (mode_static_i),
       .free_valid_o    (cp_free_valid),
       .free_id_o       (cp_free_id),
       .thread_full_o   (cp_thread_full),

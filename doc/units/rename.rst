@@ -290,7 +290,8 @@ Checkpoints
 -----------
 
 A branch or jump in R2 takes the lowest free checkpoint when one is free and its
-thread holds fewer than eight. The snapshot is the thread's map as it stands
+thread holds fewer than eight, or fewer than ``StaticCheckpointsPerThread`` (six)
+in static mode, which ``mode_static_i`` selects. The snapshot is the thread's map as it stands
 after the branch's own slot (504 bits) and is written to the RAM on the dispatch
 edge, together with the branch's sequence number from ``rob_alloc_i``. A
 checkpoint is released by ``cp_release_i``, by ``restore_i``, by a flush of its

@@ -51,7 +51,7 @@ issue is a data corruption or a hang.
 - Free lists with a candidate buffer that gives four registers per cycle
   wherever the free registers lie, allocation masks per checkpoint, busy tables
   with same-cycle bypass.
-- 24 checkpoints (at most eight per thread) with one-read restore, walk-back at
+- 24 checkpoints (at most eight per thread, six in static mode) with one-read restore, walk-back at
   four entries per cycle with one round-robin walker, exceptions, interrupts,
   refetch, kill, park, wake and start, per-thread flush broadcast with a
   sequence boundary, redirect log of four correct targets.
