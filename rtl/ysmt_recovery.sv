@@ -125,8 +125,12 @@ module ysmt_recovery
   logic [NumThreads-1:0] irq_q;
   logic [NumThreads-1:0] kill_pending_q;
   logic [NumThreads-1:0] kill_pending_d;
+  logic [NumThreads-1:0] kill_chosen_q;
+  logic [NumThreads-1:0] kill_chosen_d;
   logic [NumThreads-1:0] start_pending_q;
   logic [NumThreads-1:0] start_pending_d;
+  logic [NumThreads-1:0] start_park_q;
+  logic [NumThreads-1:0] start_park_d;
   xlen_t [NumThreads-1:0] start_pc_q;
   xlen_t [NumThreads-1:0] start_pc_d;
   thread_state_e [NumThreads-1:0] state_q;
@@ -199,14 +203,16 @@ module ysmt_recovery
     cp_release_d.cp_id = branch_cp_id_i;
   end
 
-  // Start a stopped thread once no kill is pending
+  // Start a stopped thread once its kills have been broadcast
+  // A chosen kill is held in kill_chosen_q until its take, because a start sent earlier
+  // would run the thread before the kill's flush stops it again.
   logic [NumThreads-1:0] start_ready;
   logic [NumThreads-1:0] start_go;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       start_ready[thread] = start_pending_q[thread] && state_q[thread] == ThreadStopped &&
-          !kill_pending_q[thread] && !full_take[thread];
+          !kill_pending_q[thread] && !kill_chosen_q[thread] && !full_take[thread];
       start_go[thread] = start_ready[thread] &&
           !(mispredict_take && branch_thread == thread_t'(thread));
     end
@@ -462,36 +468,79 @@ module ysmt_recovery
     end
   end
 
-  // Park, wake, kill and start
+  // Kill, start, park and wake
+  // A write acts on the state the thread reaches once its queued kill and held start are
+  // applied. Its park and wake then go to the held start, if there is one, or to the
+  // thread itself when nothing is queued, and are dropped when a kill is queued alone.
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       thread_ctrl_t ctrl;
+      logic kill_now;
+      logic kill_taken;
+      logic kill_queued;
+      logic start_held;
+      logic start_accept;
+      thread_state_e started;
+      thread_state_e base;
+      thread_state_e seen;
+
       ctrl = thread_ctrl_i[thread];
+      kill_now = event_kill_i && commit_thread_i == thread_t'(thread);
+      kill_taken = full_take[thread] && take_kill_i;
+      kill_queued = kill_pending_q[thread] || kill_chosen_q[thread];
+      started = start_park_q[thread] ? ThreadParked : ThreadRunning;
 
-      kill_pending_d[thread] = ctrl.kill ||
-          (kill_pending_q[thread] && !(event_kill_i && commit_thread_i == thread_t'(thread)));
-
-      start_pending_d[thread] = start_pending_q[thread] && !start_go[thread];
-      start_pc_d[thread] = start_pc_q[thread];
-      if (ctrl.start && (ctrl.kill || kill_pending_q[thread] ||
-                         state_q[thread] == ThreadStopped)) begin
-        start_pending_d[thread] = 1'b1;
-        start_pc_d[thread] = ctrl.start_pc;
+      // Apply the kill taken, the start sent and the WFI parked this cycle
+      base = state_q[thread];
+      if (kill_taken) begin
+        base = ThreadStopped;
+      end else if (start_go[thread]) begin
+        base = started;
+      end
+      if (base == ThreadRunning && park_i && commit_thread_i == thread_t'(thread)) begin
+        base = ThreadParked;
       end
 
-      state_d[thread] = state_q[thread];
-      if (full_take[thread] && take_kill_i) begin
-        state_d[thread] = ThreadStopped;
-      end else if (start_go[thread]) begin
+      // Find the state the write acts on
+      start_held = start_pending_q[thread] && !start_go[thread];
+      seen = base;
+      if (start_held) begin
+        seen = started;
+      end else if (kill_queued) begin
+        seen = ThreadStopped;
+      end
+
+      // Apply kill, start, park and wake in that order
+      if (ctrl.kill) begin
+        seen = ThreadStopped;
+        start_held = 1'b0;
+      end
+      start_accept = ctrl.start && seen == ThreadStopped;
+      if (start_accept) begin
+        seen = ThreadRunning;
+        start_held = 1'b1;
+      end
+      if (ctrl.park && seen == ThreadRunning) begin
+        seen = ThreadParked;
+      end
+      if (ctrl.wake && seen == ThreadParked) begin
+        seen = ThreadRunning;
+      end
+
+      kill_pending_d[thread] = ctrl.kill || (kill_pending_q[thread] && !kill_now);
+      kill_chosen_d[thread] = kill_now || (kill_chosen_q[thread] && !kill_taken);
+
+      start_pending_d[thread] = start_held;
+      start_park_d[thread] = start_held && seen == ThreadParked;
+      start_pc_d[thread] = start_accept ? ctrl.start_pc : start_pc_q[thread];
+
+      // Update the thread itself and wake it on its interrupt
+      state_d[thread] = base;
+      if (!start_held && !kill_queued && !ctrl.kill) begin
+        state_d[thread] = seen;
+      end
+      if (state_d[thread] == ThreadParked && irq_q[thread]) begin
         state_d[thread] = ThreadRunning;
-      end else begin
-        if (state_q[thread] == ThreadRunning &&
-            (ctrl.park || (park_i && commit_thread_i == thread_t'(thread)))) begin
-          state_d[thread] = ThreadParked;
-        end
-        if (state_d[thread] == ThreadParked && (ctrl.wake || irq_q[thread])) begin
-          state_d[thread] = ThreadRunning;
-        end
       end
     end
   end
@@ -511,7 +560,9 @@ module ysmt_recovery
       event_pending_q <= '0;
       irq_q <= '0;
       kill_pending_q <= '0;
+      kill_chosen_q <= '0;
       start_pending_q <= '0;
+      start_park_q <= '0;
       start_pc_q <= '0;
       state_q <= '{default: ThreadRunning};
       walk_pending_q <= '0;
@@ -538,7 +589,9 @@ module ysmt_recovery
       event_pending_q <= event_pending_d;
       irq_q <= irq_i;
       kill_pending_q <= kill_pending_d;
+      kill_chosen_q <= kill_chosen_d;
       start_pending_q <= start_pending_d;
+      start_park_q <= start_park_d;
       start_pc_q <= start_pc_d;
       state_q <= state_d;
       walk_pending_q <= walk_pending_d;
@@ -588,6 +641,7 @@ module ysmt_recovery
   logic log_room;
   logic pop_with_push;
   logic [NumThreads-1:0] walk_stalled;
+  logic [NumThreads-1:0] stopped;
 
   assign pop_with_push = log_pop_i && mispredict_live && branch_thread == commit_thread_i;
   assign walk_stalled  = event_now & walk_pending_q & walk_abort;
@@ -599,6 +653,7 @@ module ysmt_recovery
     log_room = 1'b1;
     broadcasts_idle = !walk_q.valid && !restore_q.valid && !cp_release_q.valid;
     for (int thread = 0; thread < NumThreads; thread++) begin
+      stopped[thread] = state_q[thread] == ThreadStopped;
       if (flush_q[thread].valid !=
           (redirect_q[thread].valid && redirect_q[thread].kind != RedirectResume)) begin
         flush_redirect_paired = 1'b0;
@@ -628,6 +683,9 @@ module ysmt_recovery
                mispredict_live |-> log_count_d[branch_thread] <= log_count_t'(RedirectLogDepth))
   `YSMT_ASSERT(LogPopNotTrimmed, pop_with_push |-> log_kept[branch_thread] != '0)
   `YSMT_ASSERT(NoStartAtHeadEvent, (event_now & start_ready) == '0)
+  `YSMT_ASSERT(KillTakeWasChosen, take_valid_i && take_kill_i |-> kill_chosen_q[take_thread_i])
+  `YSMT_ASSERT(StartHeldForStop,
+               (start_pending_q & ~kill_pending_q & ~kill_chosen_q & ~stopped) == '0)
   `YSMT_ASSERT(NoStepOnRestore, walk_step |-> !walk_abort[walk_thread])
   `YSMT_ASSERT(StalledWalkKept, (walk_stalled & ~walk_pending_d) == '0)
   `YSMT_ASSERT(
