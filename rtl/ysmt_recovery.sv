@@ -691,7 +691,7 @@ module ysmt_recovery
   `YSMT_ASSERT(
       RestoreWithFlush,
       restore_q.valid |-> flush_q[restore_q.thread].valid && !flush_q[restore_q.thread].all)
-  `YSMT_ASSERT(WalkerNotPastTarget, walk_step |-> !walk_distance[SeqW-1])
+  `YSMT_ASSERT(WalkerNotPastTarget, walk_step |-> walk_distance <= seq_t'(RobEntries))
   `YSMT_ASSERT(WalkerOnPendingThread, walker_active_q |-> walk_pending_q[walker_thread_q])
   `YSMT_ASSERT(TakeOnlyAfterEvent, take_valid_i |-> limit_valid_q[take_thread_i])
   `YSMT_ASSERT(NoFlushInReset, !rst_ni |-> broadcasts_idle, clk_i, 1'b1)
