@@ -231,10 +231,14 @@ while its log is full and while a kill of it is pending.
 
 A retiring WFI or a park write parks a running thread. A parked thread is woken
 by its interrupt input or a wake write, and in-flight micro-ops of a parked
-thread keep retiring. A start write is held until its thread is stopped and no
-kill of it is pending, and then sends ``RedirectResume`` with the start pc in
-the next cycle. A kill and a start written together therefore stop the thread
-and start it again.
+thread keep retiring. A start write to a stopped thread, or to one with a kill
+pending, is held until the thread is stopped and the flush of its last kill is on
+``flush_o``. ``RedirectResume`` with the start pc follows in the next cycle. A
+kill and a start written together therefore stop the thread and start it again.
+A park or wake written with a held start, or while it is held, acts on the
+started thread, so the start can leave it parked. A kill written later cancels a
+held start. A park or wake written with a kill, or while a kill is pending, has
+no effect when no start is held.
 
 Timing
 ------
