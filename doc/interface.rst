@@ -346,9 +346,17 @@ level at the end of c is above ``REPLAY_THRESHOLD``. While T is throttled,
 select masks every entry of T that carries a live poison bit (replay model
 chapter, rule 12), so nothing of T is dropped on a miss, and the dependents of
 a load of T that hits are selected from S+6 instead of S+4. No other thread's
-select, timing or entries change. The reset values (threshold 24, decay 16)
-hold the long-run replayed issues of a thread under one in sixteen of its
-issues.
+select, timing or entries change. ``status_o[T].replay_throttled`` and
+``THREAD_STATE(T)`` bit 3 are high in exactly the cycles in which T is
+throttled.
+
+With misses only, the level of T never passes ``REPLAY_THRESHOLD`` by more
+than the dropped issues of the cycle in which it passes and of the next one,
+because a micro-op selected while T is throttled carries no poison bit. The
+replayed issues of T then exceed one in ``REPLAY_DECAY`` of its issues by at
+most that level, unless the level saturates. Every applied ``LoadConflict`` is
+counted and raises the level also while T is throttled, so the throttle does
+not limit conflicts.
 
 Stores and the store queue
 --------------------------
@@ -468,10 +476,12 @@ Recovery
    ===================  =====================  =============  ==================  ===================
    Mispredict, branch   ALU/BR completion, t   t+1, boundary  Correct target      R1 in t+3
    holds a checkpoint                          branch + 1
-   Mispredict, no       ALU/BR completion, t   t+1, boundary  Correct target      Two cycles after the
-   checkpoint                                  branch + 1                         last walk step
-   Exception            At the head, h         h+3, all       Trap vector         Two cycles after the
-                                                                                  last walk step
+   Mispredict, no       ALU/BR completion, t   t+1, boundary  Correct target      Two cycles after
+   checkpoint                                  branch + 1                         the killed entries
+                                                                                  leave ``rob_count``
+   Exception            At the head, h         h+3, all       Trap vector         Two cycles after
+                                                                                  the killed entries
+                                                                                  leave ``rob_count``
    Interrupt            At the head, h         h+3, all       Trap vector         As for an exception
    Refetch              At the head, h         h+3, all       pc of the entry     As for an exception
    Kill                 Register write in W,   W+4, all       Stop                After a start
@@ -487,6 +497,11 @@ own, and a full flush to the head's.
 
 The walk-back undoes four micro-ops per cycle. There is one walker, and threads
 that need it wait in round-robin order. Only the waiting threads are stalled.
+The killed entries leave ``rob_count`` in the cycle after the last walker cycle
+of the walk-back (see "Timing of the status counts"), so rename of T resumes
+three cycles after that walker cycle. When the last walker cycle passes no
+entry, for example in a walk-back that kills nothing, rename of T resumes one
+cycle earlier than the table gives.
 
 Thread control
 --------------
@@ -572,15 +587,27 @@ Field           Width  Meaning
 ==============  =====  ====================================================
 
 The counts follow their events with fixed delays, so you can check them in
-every cycle. In the table, K is the number of reorder buffer entries that a
-flush of thread T kills in F, and D is the number of cycles in which T's
-walk-back waits for the shared walker (zero when no other thread walks back).
-D counts the cycles in which the walker serves other threads, a cycle in
-which it picks a thread whose walk-back a restore cancels in that cycle, and a
-cycle in which a restore of T is decided. T's walk-back pauses in that cycle
-even when a head event of T chosen in the same cycle drops the restore. A
-walk-back steps over four entries per cycle from the youngest, so it takes
-ceil(K/4) cycles.
+every cycle. In the table, K is the number of killed reorder buffer entries of
+thread T that the walker has not passed at the end of the flush cycle F. That
+is every entry the flush kills, unless T is already walking back. D is the
+number of cycles from F+1 in which T's walk-back waits for the shared walker
+(zero when no other thread walks back). D counts these cycles:
+
+* the walker cycles of other threads,
+* a cycle in which the walker picks a thread whose walk-back a restore cancels
+  in that cycle,
+* a cycle in which the walker is serving another thread and a restore of that
+  thread is decided, after which the walker serves the next waiting thread
+  from the following cycle,
+* a cycle in which a restore of T is decided. T's walk-back pauses in that
+  cycle even when a head event of T chosen in the same cycle drops the
+  restore.
+
+A walker cycle steps over up to four entries of one thread, from the youngest,
+so a walk-back takes max(1, ceil(K/4)) walker cycles. It takes one also when it
+kills nothing (a kill of a thread with nothing in flight, or a mispredict
+without a checkpoint with nothing younger), and that cycle counts in the D of
+the other waiting threads and moves the round-robin pointer like any other.
 
 .. table:: Timing of the status counts
 
@@ -600,21 +627,27 @@ ceil(K/4) cycles.
                                      ``int_regs`` and ``fp_regs`` from C+1
    Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
    Issue port presentation in S+1    ``issued`` counts it from S+2
-   Flush with a checkpoint restore   The K killed entries leave ``rob_count`` from F+1, and
+   Flush with a checkpoint restore   The killed entries leave ``rob_count`` from F+1, and
                                      their destinations leave ``int_regs`` and ``fp_regs``
                                      from F+2, one cycle later
-   Flush without a restore           The K killed entries stay in ``rob_count`` until the
-                                     walk-back has passed them and leave it together in
-                                     F+1+D+ceil(K/4). The destinations of each step of four
-                                     leave ``int_regs`` and ``fp_regs`` two cycles after the
-                                     step, the last ones in F+2+D+ceil(K/4)
+   Flush without a restore           Every killed entry stays in ``rob_count`` until the
+                                     walk-back ends, and all leave it together in
+                                     F+1+D+max(1, ceil(K/4)). The destinations of each
+                                     walker cycle leave ``int_regs`` and ``fp_regs`` two
+                                     cycles after it, the last ones in
+                                     F+2+D+max(1, ceil(K/4))
    ================================  ==========================================================
 
 A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
 eight. Every other flush, including every flush with ``all`` set, walks back.
 A second flush of a thread that is still walking back moves the walk-back to
-the new boundary, which adds its entries to the same walk-back. When the second
+the new boundary, which adds its entries to the same walk-back. The walker
+cycle of T in the cycle of the second flush still stops at the earlier
+boundary, and the walk-back goes on from the next cycle with at least one more
+walker cycle, an empty one when the second flush adds no entry. The killed
+entries of both flushes then leave ``rob_count`` together in
+F+1+D+max(1, ceil(K/4)) of the second flush. When the second
 flush is a mispredict whose branch holds a checkpoint, the checkpoint is
 restored and the walk-back ends. The killed entries of both flushes then leave
 ``rob_count`` together in F+1 of the second flush, and every one of their
@@ -932,10 +965,10 @@ pool (see "Minimum guarantee"). Turn static mode on while the threads are
 parked or drained when the minimums must hold from the first choice.
 
 ALU micro-ops are bound to ports by the thread's own rotation over ALU0, ALU1
-and ALU/BR, which advances by every ALU micro-op the thread dispatches. In
-dynamic mode they go to the ALU ports with the fewest waiting micro-ops of all
-threads. The binding of a thread's micro-ops, and therefore the issue queue
-they occupy, depends in static mode only on that thread's own micro-ops.
+and ALU/BR, which starts at ALU0 after reset. It advances by every ALU
+micro-op that the thread takes in R1, including those of a group that a flush
+squashes in R2. The binding of a thread's micro-ops, and therefore the issue
+queue they occupy, depends in static mode only on that thread's own micro-ops.
 
 Static mode does not partition select bandwidth. Threads that share a port take
 turns at its select, so a thread's micro-ops can wait longer in its own quarter
@@ -957,6 +990,3 @@ throttle is shown in ``status_o[T].miss_throttled`` and in ``THREAD_STATE(T)``
 bit 2, one cycle after the cycle that decides it, and it takes effect on the
 allowances from the cycle after that. In static mode the minimum equals the
 cap, so the throttle changes nothing there.
-
-``THREAD_STATE(T)`` bit 3 shows the replay throttle, ``status_o[T].replay_throttled``,
-which is described with the replayed issues above.
