@@ -129,11 +129,20 @@ reads physical register 0, which always holds zero.
 
 A serializing micro-op of any class other than ``UopNone`` is bound to ALU/BR.
 A ``UopNone`` micro-op (FENCE and WFI, for example) goes to no port, whether it
-serializes or not.
+serializes or not. A store must not be marked serializing.
 
-A micro-op with ``exception`` set is renamed without a destination, goes to no
-port, and traps when it reaches the head of its thread. Its ``serialize`` flag
-is ignored, because the trap flushes everything younger.
+The other ``UopAlu`` micro-ops of a group are bound in R1. The k-th of them
+goes to the k-th port of an order of ALU0, ALU1 and ALU/BR, wrapping after
+three. In dynamic mode one order is shared by all threads. The order used in
+R1 of cycle c+1 puts the ports in rising order of the ALU micro-ops bound to
+each: those waiting for select in the issue queues at the start of c, plus
+those of the groups in R1 and R2 in c. Ties go in the order ALU0, ALU1,
+ALU/BR. In static mode each thread has its own order (see "Static mode").
+
+A micro-op with ``exception`` set is renamed without a destination and traps
+when it reaches the head of its thread. Its class and its ``branch``,
+``serialize`` and ``wfi`` flags are ignored, so it takes no store-queue entry,
+no checkpoint and no port.
 
 Rename rules seen at the channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -163,9 +172,9 @@ it is not chosen again until its first micro-op fits.
 The engine takes the longest prefix of the group that fits. A prefix ends
 before a micro-op that does not fit the free registers of its class, the
 reorder buffer, its issue queue, the store queue credits or its shares, and
-before a second branch or jump. A serializing micro-op is taken alone and only when its thread
-has nothing in flight, and nothing younger of its thread is taken until it has
-retired.
+before a second branch or jump. A serializing micro-op is taken alone and only
+when its thread has nothing in flight. The next group of its thread can be
+taken from the cycle after its commit (C+1), before its retire slot.
 
 Redirect
 ~~~~~~~~
@@ -206,17 +215,21 @@ Issue ports
 
 There are seven issue ports, indexed by ``port_e``.
 
-=====  ============  ===================================================  ===============
-Index  Port          Micro-ops                                            Result written
-=====  ============  ===================================================  ===============
-0      ALU0          ``UopAlu``                                           S+1
-1      ALU/BR        ``UopAlu``, ``UopBranch``, serializing micro-ops     S+1
-2      ALU1          ``UopAlu``                                           S+1
-3      MDU           ``UopMul`` (pipelined), ``UopDiv``                   S+3, DIV port
-4      LD            ``UopLoad``                                          S+4
-5      STA           ``UopStore`` (address and data)                      none
-6      FP            ``UopFp``                                            S+2
-=====  ============  ===================================================  ===============
+=====  ======  =====  ==================================================  ===============
+Index  Port    Queue  Micro-ops                                           Result written
+=====  ======  =====  ==================================================  ===============
+0      ALU0    IQ0    ``UopAlu``                                          S+1
+1      ALU/BR  IQ0    ``UopAlu``, ``UopBranch``, serializing micro-ops    S+1, see below
+2      ALU1    IQ1    ``UopAlu``                                          S+1
+3      MDU     IQ1    ``UopMul`` (pipelined), ``UopDiv``                  S+3, DIV port
+4      LD      MQ     ``UopLoad``                                         S+4
+5      STA     MQ     ``UopStore`` (address and data)                     none
+6      FP      FQ     ``UopFp``                                           S+2
+=====  ======  =====  ==================================================  ===============
+
+The queue column names the issue queue that holds the micro-ops bound to the
+port, so the ``SHARE`` registers of IQ0 limit the micro-ops bound to ALU0 and
+ALU/BR, and those of IQ1 the micro-ops bound to ALU1 and MDU.
 
 ``issue_o[p]`` presents one micro-op in S+1. The execution unit reads the
 register file in that cycle. The result must be readable by the register file
@@ -224,6 +237,12 @@ from the cycle after the one given in the last column, because a dependent
 micro-op can be presented then. A load hit returns its data by the end of S+4
 and a dependent can be presented in S+5. Divides and load misses write their
 result no later than the cycle of their late completion.
+
+A serializing divide presented on ALU/BR is executed by the divider, which
+lowers ``div_idle_i[T]`` for it as for a divide on MDU, and completes on DIV.
+Every other serializing micro-op on ALU/BR has its result written by S+1 and
+completes on ALU/BR, except that a multiply or FP micro-op can complete on
+ALU/BR or on the port of its class. A load on ALU/BR gets no load status.
 
 .. table:: ``issue_t``
 
@@ -248,10 +267,13 @@ result no later than the cycle of their late completion.
    ===============  ===========  ======================================================
 
 A store is presented once, on STA, when its base and its data are both ready.
-A divide of thread T is presented only while ``div_idle_i[T]`` is high. The MDU
-must lower ``div_idle_i[T]`` from the cycle after it receives a divide of T
-until the cycle after that divide's late completion, and a multiply can be
-presented while divides run.
+A divide of thread T, on MDU or ALU/BR, is selected only in a cycle in which
+``div_idle_i[T]`` is high. The input is sampled in the select cycle, so a
+divide can be presented in the first cycle in which ``div_idle_i[T]`` is low.
+The MDU must lower ``div_idle_i[T]`` from the cycle after it receives a divide
+of T until the cycle after that divide's late completion, and a multiply can be
+presented while divides run. After a flush kills a divide, the MDU may raise
+``div_idle_i[T]`` in any cycle from F+1.
 
 The engine never presents a micro-op that a flush has killed, including one
 whose flush is broadcast in the same cycle.
