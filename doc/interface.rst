@@ -473,6 +473,23 @@ oldest micro-op of the thread, which did not execute, and the interrupt code
 11. A refetch shows nothing on the retire port, because the micro-op runs
 again and retires normally.
 
+Commit choice
+~~~~~~~~~~~~~
+
+One thread commits per cycle, and the choice made in cycle c commits in
+C = c+1. In dynamic mode the thread with the longest committable prefix at its
+head wins, a head event (exception, interrupt or refetch) counting as one
+micro-op, and ties go to a rotating pointer that moves past every winner. A
+thread whose committable head has been passed over at three choices in a row
+goes ahead of that rule, and such threads are taken in pointer order. In static
+mode the pointer alone decides. A pending kill goes first in both modes.
+
+A completed head counts as committable from the cycle after its completion,
+and a head that a commit exposes from the C of that commit. A head that is
+committable from cycle c and stays so is committed by C = c+7 in dynamic mode
+and by C = c+4 in static mode (c+5 and c+2 in the two-thread build), unless a
+kill is pending meanwhile.
+
 Interrupts and trap vectors
 ---------------------------
 
@@ -486,7 +503,8 @@ Port                  Dir  Width  Description
 A pending interrupt is taken when the thread's oldest micro-op is at the head of
 the reorder buffer. It wins over an exception of that micro-op. The testbench
 must lower ``irq_i[T]`` once it sees the interrupt on the retire port. An
-interrupt also wakes a parked thread.
+interrupt also wakes a parked thread. ``irq_i`` is registered, so a request
+lowered in cycle c can still be taken, or wake its thread, in c.
 
 Recovery
 --------
@@ -517,6 +535,9 @@ The flush, ``redirect_o[T]`` and the store-index rewind of a thread are always
 valid in the same cycle. A mispredict rewinds the store index to the branch's
 own, and a full flush to the head's.
 
+For a kill, W is the cycle after the APB access phase of the ``THREAD_CTRL``
+write, so the flush comes in the fifth cycle after the access phase.
+
 The walk-back undoes four micro-ops per cycle. There is one walker, and threads
 that need it wait in round-robin order. Only the waiting threads are stalled.
 The killed entries leave ``rob_count`` in the cycle after the last walker cycle
@@ -534,6 +555,13 @@ is not renamed, lets its micro-ops in flight retire, and keeps its architectural
 state. It is woken by its interrupt input or by a wake write. A killed thread is
 flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
+
+A WFI parks its thread in its commit cycle C, so ``status_o[T].state`` shows
+``ThreadParked`` from C, two cycles before the WFI's retire slot. Until the
+flush of a kill, the state follows the park and wake bits written with the
+kill, and the thread shows ``ThreadStopped`` from that flush on. A kill written
+to a stopped thread is taken again, with a flush that kills nothing and another
+``RedirectStop``.
 
 When requests meet
 ------------------
@@ -662,7 +690,11 @@ the other waiting threads and moves the round-robin pointer like any other.
 
 A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
-eight. Every other flush, including every flush with ``all`` set, walks back.
+eight. A checkpoint is free again, and no longer held by its thread, from t+2
+when its branch resolves correctly on ALU/BR in t, and from F+1 after the flush
+that restores it or kills its branch. Every flush with ``all`` set kills the
+branches of all checkpoints of its thread. Every other flush, including every
+flush with ``all`` set, walks back.
 A second flush of a thread that is still walking back moves the walk-back to
 the new boundary, which adds its entries to the same walk-back. The walker
 cycle of T in the cycle of the second flush still stops at the earlier
