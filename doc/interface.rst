@@ -677,6 +677,14 @@ the other waiting threads and moves the round-robin pointer like any other.
                                      ``int_regs`` and ``fp_regs`` from C+1
    Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
    Issue port presentation in S+1    ``issued`` counts it from S+2
+   Dropped issue in S+1, or          ``replayed`` counts it from the next cycle, S+6 of the
+   ``LoadConflict`` applied in S+5   load
+   of a load
+   Issue queue entry                 ``iq0_count``, ``iq1_count``, ``mq_count`` and
+                                     ``fq_count`` count an entry from R1+2 of its group.
+                                     It leaves the count in the cycle after it is freed,
+                                     S+2 for most micro-ops, S+6 for a load whose hit or
+                                     miss is applied in S+5, and F+1 for a killed entry
    Flush with a checkpoint restore   The killed entries leave ``rob_count`` from F+1, and
                                      their destinations leave ``int_regs`` and ``fp_regs``
                                      from F+2, one cycle later
@@ -1038,7 +1046,10 @@ A thread is miss-throttled while the micro-op at the head of its reorder
 buffer is a load whose applied status was ``LoadMiss`` and that has not
 completed, and for 16 cycles after the last cycle in which that held. The
 status counts from the cycle after the replay unit applies it (S+5 of the
-load). A miss-throttled thread uses its minimum as its cap for every
+load). The load counts as not completed also in the cycle of its REFILL
+completion. A missed head load that a full flush kills holds the condition
+until the walk-back has passed it, up to the cycle before the killed entries
+leave ``rob_count``. A miss-throttled thread uses its minimum as its cap for every
 resource, so it cannot grow past its minimums but keeps what it holds. The
 throttle is shown in ``status_o[T].miss_throttled`` and in ``THREAD_STATE(T)``
 bit 2, one cycle after the cycle that decides it, and it takes effect on the
