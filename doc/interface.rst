@@ -755,9 +755,16 @@ A control write takes effect in the cycle after the APB access phase. Writing
 several control bits at once applies them in the order kill, start, park, wake.
 
 ``ID`` and ``VERSION`` identify the engine. ``VERSION`` gives major version 1
-and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16 and
-reads its value with zeros in bits 31:8. A write to it ignores bits 31:8 and
-is accepted for every value of bits 7:0. The age guard describes its use.
+and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16, and a
+write to it is accepted for every value of bits 7:0. The age guard describes
+its use.
+
+``MODE``, ``THREAD_START_LO`` and ``THREAD_START_HI`` reset to zero,
+``REPLAY_THRESHOLD`` to 24 and ``REPLAY_DECAY`` to 16. A write of
+``REPLAY_THRESHOLD`` or ``REPLAY_DECAY`` applies from the cycle after the APB
+access phase. Bits outside a register's fields read as zero and are ignored on
+writes. A read of ``THREAD_CTRL`` returns zero without an error. An address
+that is not a multiple of four is unmapped.
 
 Shares, modes and throttles
 ---------------------------
@@ -981,12 +988,11 @@ during its wait.
 Writing shares
 ~~~~~~~~~~~~~~
 
-``SHARE(T,R)`` reads the stored minimum and cap with zeros in the other bits.
-Offsets 0x21C + 32T and the share registers of threads beyond ``NumThreads``
-are unmapped. A write whose minimum exceeds its cap, whose cap exceeds the
-pool, or that would make the minimums of all threads for R exceed the pool is
-answered with ``apb_pslverr_o`` and changes nothing. Bits outside the two
-fields are ignored.
+``SHARE(T,R)`` reads the stored minimum and cap. Offsets 0x21C + 32T and the
+share registers of threads beyond ``NumThreads`` are unmapped. A write whose
+minimum exceeds its cap, whose cap exceeds the pool, or that would make the
+minimums of all threads for R exceed the pool is answered with
+``apb_pslverr_o`` and changes nothing.
 
 A new minimum or cap applies to groups taken in R1 from the second cycle after
 the APB access phase of the write. A thread above a new cap keeps what it
@@ -1049,8 +1055,8 @@ status counts from the cycle after the replay unit applies it (S+5 of the
 load). The load counts as not completed also in the cycle of its REFILL
 completion. A missed head load that a full flush kills holds the condition
 until the walk-back has passed it, up to the cycle before the killed entries
-leave ``rob_count``. A miss-throttled thread uses its minimum as its cap for every
-resource, so it cannot grow past its minimums but keeps what it holds. The
+leave ``rob_count``. A miss-throttled thread uses its minimum as its cap for
+every resource, so it cannot grow past its minimums but keeps what it holds. The
 throttle is shown in ``status_o[T].miss_throttled`` and in ``THREAD_STATE(T)``
 bit 2, one cycle after the cycle that decides it, and it takes effect on the
 allowances from the cycle after that. In static mode the minimum equals the
