@@ -436,7 +436,8 @@ When ``slot_req_o`` is high in cycle t, the core presents no load in t+2, and
 a ready parked load takes that cycle. The parked loads of all threads together
 therefore take at most one cycle in eight from the core's loads, no load of
 the core is ever answered with ``LoadConflict`` for them, and the oldest ready
-parked load of a thread enters A within 40 cycles of becoming ready.
+parked load of a thread enters A within 40 cycles of becoming the oldest ready
+parked load of its thread.
 
 Commit
 ------

@@ -78,7 +78,12 @@ whatever the cache answers, or an invalidation on ``dc_inval_i`` (an eviction
 or a write by another agent). The snoop of cycle c sets the mark, by the end
 of c, on every load of the line with a reading or performed mark registered
 at the start of c. The writer's own loads are not marked by its writes,
-because the store search and forwarding already order them.
+because the store search and forwarding already order them. The changed mark
+is cleared with the reading mark, when the load enters A and at the end of a W
+with a miss, busy or conflict answer. A load that returns data keeps its
+changed mark with its performed mark. After an error answer the changed mark is
+kept as well, but the load then has neither a reading nor a performed mark, so
+no search sees it.
 
 A load that returns data in W (rows 7 and 8 of the load outcome table, on
 either completion port) searches in M the younger loads of its thread on the
