@@ -557,10 +557,9 @@ flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
 
 A WFI parks its thread in its commit cycle C, so ``status_o[T].state`` shows
-``ThreadParked`` from C, two cycles before the WFI's retire slot. Until the
-flush of a kill, the state follows the park and wake bits written with the
-kill, and the thread shows ``ThreadStopped`` from that flush on. A kill written
-to a stopped thread is taken again, with a flush that kills nothing and another
+``ThreadParked`` from C, two cycles before the WFI's retire slot. A killed
+thread shows ``ThreadStopped`` from the flush of the kill on. A kill written to
+a stopped thread is taken again, with a flush that kills nothing and another
 ``RedirectStop``.
 
 When requests meet
