@@ -697,11 +697,12 @@ the other waiting threads and moves the round-robin pointer like any other.
 
 A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
-eight. A checkpoint is free again, and no longer held by its thread, from t+2
-when its branch resolves correctly on ALU/BR in t, and from F+1 after the flush
-that restores it or kills its branch. Every flush with ``all`` set kills the
-branches of all checkpoints of its thread. Every other flush, including every
-flush with ``all`` set, walks back.
+eight. Every other flush, including every flush with ``all`` set, walks back.
+A checkpoint is free again, and no longer held by its thread, from t+2 when its
+branch resolves correctly on ALU/BR in t, and from F+1 after the flush that
+restores it or kills its branch. A flush with ``all`` set kills the branches of
+all checkpoints of its thread.
+
 A second flush of a thread that is still walking back moves the walk-back to
 the new boundary, which adds its entries to the same walk-back. The walker
 cycle of T in the cycle of the second flush still stops at the earlier
