@@ -556,8 +556,8 @@ state. It is woken by its interrupt input or by a wake write. A killed thread is
 flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
 
-A WFI parks its thread in its commit cycle C, so ``status_o[T].state`` shows
-``ThreadParked`` from C, two cycles before the WFI's retire slot. A killed
+The park of a WFI takes effect in its commit cycle C, so ``status_o[T].state``
+shows ``ThreadParked`` from C, two cycles before the WFI's retire slot. A killed
 thread shows ``ThreadStopped`` from the flush of the kill on. A kill written to
 a stopped thread is taken again, with a flush that kills nothing and another
 ``RedirectStop``.
