@@ -130,11 +130,20 @@ reads physical register 0, which always holds zero.
 
 A serializing micro-op of any class other than ``UopNone`` is bound to ALU/BR.
 A ``UopNone`` micro-op (FENCE and WFI, for example) goes to no port, whether it
-serializes or not.
+serializes or not. A store must not be marked serializing.
 
-A micro-op with ``exception`` set is renamed without a destination, goes to no
-port, and traps when it reaches the head of its thread. Its ``serialize`` flag
-is ignored, because the trap flushes everything younger.
+The other ``UopAlu`` micro-ops of a group are bound in R1. The k-th of them
+goes to the k-th port of an order of ALU0, ALU1 and ALU/BR, wrapping after
+three. In dynamic mode one order is shared by all threads. The order used in
+R1 of cycle c+1 puts the ports in rising order of the ALU micro-ops bound to
+each: those waiting for select in the issue queues at the start of c, plus
+those of the groups in R1 and R2 in c. Ties go in the order ALU0, ALU1,
+ALU/BR. In static mode each thread has its own order (see "Static mode").
+
+A micro-op with ``exception`` set is renamed without a destination and traps
+when it reaches the head of its thread. Its class and its ``branch``,
+``serialize`` and ``wfi`` flags are ignored, so it takes no store-queue entry,
+no checkpoint and no port.
 
 Rename rules seen at the channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,9 +173,9 @@ it is not chosen again until its first micro-op fits.
 The engine takes the longest prefix of the group that fits. A prefix ends
 before a micro-op that does not fit the free registers of its class, the
 reorder buffer, its issue queue, the store queue credits or its shares, and
-before a second branch or jump. A serializing micro-op is taken alone and only when its thread
-has nothing in flight, and nothing younger of its thread is taken until it has
-retired.
+before a second branch or jump. A serializing micro-op is taken alone and only
+when its thread has nothing in flight. The next group of its thread can be
+taken from the cycle after its commit (C+1), before its retire slot.
 
 Redirect
 ~~~~~~~~
@@ -207,17 +216,21 @@ Issue ports
 
 There are seven issue ports, indexed by ``port_e``.
 
-=====  ============  ===================================================  ===============
-Index  Port          Micro-ops                                            Result written
-=====  ============  ===================================================  ===============
-0      ALU0          ``UopAlu``                                           S+1
-1      ALU/BR        ``UopAlu``, ``UopBranch``, serializing micro-ops     S+1
-2      ALU1          ``UopAlu``                                           S+1
-3      MDU           ``UopMul`` (pipelined), ``UopDiv``                   S+3, DIV port
-4      LD            ``UopLoad``                                          S+4
-5      STA           ``UopStore`` (address and data)                      none
-6      FP            ``UopFp``                                            S+2
-=====  ============  ===================================================  ===============
+=====  ======  =====  ==================================================  ===============
+Index  Port    Queue  Micro-ops                                           Result written
+=====  ======  =====  ==================================================  ===============
+0      ALU0    IQ0    ``UopAlu``                                          S+1
+1      ALU/BR  IQ0    ``UopAlu``, ``UopBranch``, serializing micro-ops    S+1, see below
+2      ALU1    IQ1    ``UopAlu``                                          S+1
+3      MDU     IQ1    ``UopMul`` (pipelined), ``UopDiv``                  S+3, DIV port
+4      LD      MQ     ``UopLoad``                                         S+4
+5      STA     MQ     ``UopStore`` (address and data)                     none
+6      FP      FQ     ``UopFp``                                           S+2
+=====  ======  =====  ==================================================  ===============
+
+The queue column names the issue queue that holds the micro-ops bound to the
+port, so the ``SHARE`` registers of IQ0 limit the micro-ops bound to ALU0 and
+ALU/BR, and those of IQ1 the micro-ops bound to ALU1 and MDU.
 
 ``issue_o[p]`` presents one micro-op in S+1. The execution unit reads the
 register file in that cycle. The result must be readable by the register file
@@ -225,6 +238,12 @@ from the cycle after the one given in the last column, because a dependent
 micro-op can be presented then. A load hit returns its data by the end of S+4
 and a dependent can be presented in S+5. Divides and load misses write their
 result no later than the cycle of their late completion.
+
+A serializing divide presented on ALU/BR is executed by the divider, which
+lowers ``div_idle_i[T]`` for it as for a divide on MDU, and completes on DIV.
+Every other serializing micro-op on ALU/BR has its result written by S+1 and
+completes on ALU/BR, except that a multiply or FP micro-op can complete on
+ALU/BR or on the port of its class. A load on ALU/BR gets no load status.
 
 .. table:: ``issue_t``
 
@@ -249,10 +268,13 @@ result no later than the cycle of their late completion.
    ===============  ===========  ======================================================
 
 A store is presented once, on STA, when its base and its data are both ready.
-A divide of thread T is presented only while ``div_idle_i[T]`` is high. The MDU
-must lower ``div_idle_i[T]`` from the cycle after it receives a divide of T
-until the cycle after that divide's late completion, and a multiply can be
-presented while divides run.
+A divide of thread T, on MDU or ALU/BR, is selected only in a cycle in which
+``div_idle_i[T]`` is high. The input is sampled in the select cycle, so a
+divide can be presented in the first cycle in which ``div_idle_i[T]`` is low.
+The MDU must lower ``div_idle_i[T]`` from the cycle after it receives a divide
+of T until the cycle after that divide's late completion, and a multiply can be
+presented while divides run. After a flush kills a divide, the MDU may raise
+``div_idle_i[T]`` in any cycle from F+1.
 
 The engine never presents a micro-op that a flush has killed, including one
 whose flush is broadcast in the same cycle.
@@ -347,9 +369,17 @@ level at the end of c is above ``REPLAY_THRESHOLD``. While T is throttled,
 select masks every entry of T that carries a live poison bit (replay model
 chapter, rule 12), so nothing of T is dropped on a miss, and the dependents of
 a load of T that hits are selected from S+6 instead of S+4. No other thread's
-select, timing or entries change. The reset values (threshold 24, decay 16)
-hold the long-run replayed issues of a thread under one in sixteen of its
-issues.
+select, timing or entries change. ``status_o[T].replay_throttled`` and
+``THREAD_STATE(T)`` bit 3 are high in exactly the cycles in which T is
+throttled.
+
+With misses only, the level of T never passes ``REPLAY_THRESHOLD`` by more
+than the dropped issues of the cycle in which it passes and of the next one,
+because a micro-op selected while T is throttled carries no poison bit. The
+replayed issues of T then exceed one in ``REPLAY_DECAY`` of its issues by at
+most that level, unless the level saturates. Every applied ``LoadConflict`` is
+counted and raises the level also while T is throttled, so the throttle does
+not limit conflicts.
 
 Stores and the store queue
 --------------------------
@@ -444,6 +474,23 @@ oldest micro-op of the thread, which did not execute, and the interrupt code
 11. A refetch shows nothing on the retire port, because the micro-op runs
 again and retires normally.
 
+Commit choice
+~~~~~~~~~~~~~
+
+One thread commits per cycle, and the choice made in cycle c commits in
+C = c+1. In dynamic mode the thread with the longest committable prefix at its
+head wins, a head event (exception, interrupt or refetch) counting as one
+micro-op, and ties go to a rotating pointer that moves past every winner. A
+thread whose committable head has been passed over at three choices in a row
+goes ahead of that rule, and such threads are taken in pointer order. In static
+mode the pointer alone decides. A pending kill goes first in both modes.
+
+A completed head counts as committable from the cycle after its completion,
+and a head that a commit exposes from the C of that commit. A head that is
+committable from cycle c and stays so is committed by C = c+7 in dynamic mode
+and by C = c+4 in static mode (c+5 and c+2 in the two-thread build), unless a
+kill is pending meanwhile.
+
 Interrupts and trap vectors
 ---------------------------
 
@@ -457,7 +504,8 @@ Port                  Dir  Width  Description
 A pending interrupt is taken when the thread's oldest micro-op is at the head of
 the reorder buffer. It wins over an exception of that micro-op. The testbench
 must lower ``irq_i[T]`` once it sees the interrupt on the retire port. An
-interrupt also wakes a parked thread.
+interrupt also wakes a parked thread. ``irq_i`` is registered, so a request
+lowered in cycle c can still be taken, or wake its thread, in c.
 
 Recovery
 --------
@@ -469,10 +517,12 @@ Recovery
    ===================  =====================  =============  ==================  ===================
    Mispredict, branch   ALU/BR completion, t   t+1, boundary  Correct target      R1 in t+3
    holds a checkpoint                          branch + 1
-   Mispredict, no       ALU/BR completion, t   t+1, boundary  Correct target      Two cycles after the
-   checkpoint                                  branch + 1                         last walk step
-   Exception            At the head, h         h+3, all       Trap vector         Two cycles after the
-                                                                                  last walk step
+   Mispredict, no       ALU/BR completion, t   t+1, boundary  Correct target      Two cycles after
+   checkpoint                                  branch + 1                         the killed entries
+                                                                                  leave ``rob_count``
+   Exception            At the head, h         h+3, all       Trap vector         Two cycles after
+                                                                                  the killed entries
+                                                                                  leave ``rob_count``
    Interrupt            At the head, h         h+3, all       Trap vector         As for an exception
    Refetch              At the head, h         h+3, all       pc of the entry     As for an exception
    Kill                 Register write in W,   W+4, all       Stop                After a start
@@ -486,8 +536,16 @@ The flush, ``redirect_o[T]`` and the store-index rewind of a thread are always
 valid in the same cycle. A mispredict rewinds the store index to the branch's
 own, and a full flush to the head's.
 
+For a kill, W is the cycle after the APB access phase of the ``THREAD_CTRL``
+write, so the flush comes in the fifth cycle after the access phase.
+
 The walk-back undoes four micro-ops per cycle. There is one walker, and threads
 that need it wait in round-robin order. Only the waiting threads are stalled.
+The killed entries leave ``rob_count`` in the cycle after the last walker cycle
+of the walk-back (see "Timing of the status counts"), so rename of T resumes
+three cycles after that walker cycle. When the last walker cycle passes no
+entry, for example in a walk-back that kills nothing, rename of T resumes one
+cycle earlier than the table gives.
 
 Thread control
 --------------
@@ -498,6 +556,12 @@ is not renamed, lets its micro-ops in flight retire, and keeps its architectural
 state. It is woken by its interrupt input or by a wake write. A killed thread is
 flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
+
+The park of a WFI takes effect in its commit cycle C, so ``status_o[T].state``
+shows ``ThreadParked`` from C, two cycles before the WFI's retire slot. A killed
+thread shows ``ThreadStopped`` from the flush of the kill on. A kill written to
+a stopped thread is taken again, with a flush that kills nothing and another
+``RedirectStop``.
 
 When requests meet
 ------------------
@@ -578,15 +642,27 @@ Field           Width  Meaning
 ==============  =====  ====================================================
 
 The counts follow their events with fixed delays, so you can check them in
-every cycle. In the table, K is the number of reorder buffer entries that a
-flush of thread T kills in F, and D is the number of cycles in which T's
-walk-back waits for the shared walker (zero when no other thread walks back).
-D counts the cycles in which the walker serves other threads, a cycle in
-which it picks a thread whose walk-back a restore cancels in that cycle, and a
-cycle in which a restore of T is decided. T's walk-back pauses in that cycle
-even when a head event of T chosen in the same cycle drops the restore. A
-walk-back steps over four entries per cycle from the youngest, so it takes
-ceil(K/4) cycles.
+every cycle. In the table, K is the number of killed reorder buffer entries of
+thread T that the walker has not passed at the end of the flush cycle F. That
+is every entry the flush kills, unless T is already walking back. D is the
+number of cycles from F+1 in which T's walk-back waits for the shared walker
+(zero when no other thread walks back). D counts these cycles:
+
+* the walker cycles of other threads,
+* a cycle in which the walker picks a thread whose walk-back a restore cancels
+  in that cycle,
+* a cycle in which the walker is serving another thread and a restore of that
+  thread is decided, after which the walker serves the next waiting thread
+  from the following cycle,
+* a cycle in which a restore of T is decided. T's walk-back pauses in that
+  cycle even when a head event of T chosen in the same cycle drops the
+  restore.
+
+A walker cycle steps over up to four entries of one thread, from the youngest,
+so a walk-back takes max(1, ceil(K/4)) walker cycles. It takes one also when it
+kills nothing (a kill of a thread with nothing in flight, or a mispredict
+without a checkpoint with nothing younger), and that cycle counts in the D of
+the other waiting threads and moves the round-robin pointer like any other.
 
 .. table:: Timing of the status counts
 
@@ -606,21 +682,40 @@ ceil(K/4) cycles.
                                      ``int_regs`` and ``fp_regs`` from C+1
    Retire slot in C+2                ``retired`` counts it from C+3. A trap slot is not counted
    Issue port presentation in S+1    ``issued`` counts it from S+2
-   Flush with a checkpoint restore   The K killed entries leave ``rob_count`` from F+1, and
+   Dropped issue in S+1, or          ``replayed`` counts it from the next cycle, S+6 of the
+   ``LoadConflict`` applied in S+5   load
+   of a load
+   Issue queue entry                 ``iq0_count``, ``iq1_count``, ``mq_count`` and
+                                     ``fq_count`` count an entry from R1+2 of its group.
+                                     It leaves the count in the cycle after it is freed,
+                                     S+2 for most micro-ops, S+6 for a load whose hit or
+                                     miss is applied in S+5, and F+1 for a killed entry
+   Flush with a checkpoint restore   The killed entries leave ``rob_count`` from F+1, and
                                      their destinations leave ``int_regs`` and ``fp_regs``
                                      from F+2, one cycle later
-   Flush without a restore           The K killed entries stay in ``rob_count`` until the
-                                     walk-back has passed them and leave it together in
-                                     F+1+D+ceil(K/4). The destinations of each step of four
-                                     leave ``int_regs`` and ``fp_regs`` two cycles after the
-                                     step, the last ones in F+2+D+ceil(K/4)
+   Flush without a restore           Every killed entry stays in ``rob_count`` until the
+                                     walk-back ends, and all leave it together in
+                                     F+1+D+max(1, ceil(K/4)). The destinations of each
+                                     walker cycle leave ``int_regs`` and ``fp_regs`` two
+                                     cycles after it, the last ones in
+                                     F+2+D+max(1, ceil(K/4))
    ================================  ==========================================================
 
 A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
 eight. Every other flush, including every flush with ``all`` set, walks back.
+A checkpoint is free again, and no longer held by its thread, from t+2 when its
+branch resolves correctly on ALU/BR in t, and from F+1 after the flush that
+restores it or kills its branch. A flush with ``all`` set kills the branches of
+all checkpoints of its thread.
+
 A second flush of a thread that is still walking back moves the walk-back to
-the new boundary, which adds its entries to the same walk-back. When the second
+the new boundary, which adds its entries to the same walk-back. The walker
+cycle of T in the cycle of the second flush still stops at the earlier
+boundary, and the walk-back goes on from the next cycle with at least one more
+walker cycle, an empty one when the second flush adds no entry. The killed
+entries of both flushes then leave ``rob_count`` together in
+F+1+D+max(1, ceil(K/4)) of the second flush. When the second
 flush is a mispredict whose branch holds a checkpoint, the checkpoint is
 restored and the walk-back ends. The killed entries of both flushes then leave
 ``rob_count`` together in F+1 of the second flush, and every one of their
@@ -668,9 +763,16 @@ A control write takes effect in the cycle after the APB access phase. Writing
 several control bits at once applies them in the order kill, start, park, wake.
 
 ``ID`` and ``VERSION`` identify the engine. ``VERSION`` gives major version 1
-and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16 and
-reads its value with zeros in bits 31:8. A write to it ignores bits 31:8 and
-is accepted for every value of bits 7:0. The age guard describes its use.
+and minor version 0, so it reads 0x00000100. ``RENAME_AGE`` resets to 16, and a
+write to it is accepted for every value of bits 7:0. The age guard describes
+its use.
+
+``MODE``, ``THREAD_START_LO`` and ``THREAD_START_HI`` reset to zero,
+``REPLAY_THRESHOLD`` to 24 and ``REPLAY_DECAY`` to 16. A write of
+``REPLAY_THRESHOLD`` or ``REPLAY_DECAY`` applies from the cycle after the APB
+access phase. Bits outside a register's fields read as zero and are ignored on
+writes. A read of ``THREAD_CTRL`` returns zero without an error. An address
+that is not a multiple of four is unmapped.
 
 Shares, modes and throttles
 ---------------------------
@@ -894,12 +996,11 @@ during its wait.
 Writing shares
 ~~~~~~~~~~~~~~
 
-``SHARE(T,R)`` reads the stored minimum and cap with zeros in the other bits.
-Offsets 0x21C + 32T and the share registers of threads beyond ``NumThreads``
-are unmapped. A write whose minimum exceeds its cap, whose cap exceeds the
-pool, or that would make the minimums of all threads for R exceed the pool is
-answered with ``apb_pslverr_o`` and changes nothing. Bits outside the two
-fields are ignored.
+``SHARE(T,R)`` reads the stored minimum and cap. Offsets 0x21C + 32T and the
+share registers of threads beyond ``NumThreads`` are unmapped. A write whose
+minimum exceeds its cap, whose cap exceeds the pool, or that would make the
+minimums of all threads for R exceed the pool is answered with
+``apb_pslverr_o`` and changes nothing.
 
 A new minimum or cap applies to groups taken in R1 from the second cycle after
 the APB access phase of the write. A thread above a new cap keeps what it
@@ -943,10 +1044,10 @@ pool (see "Minimum guarantee"). Turn static mode on while the threads are
 parked or drained when the minimums must hold from the first choice.
 
 ALU micro-ops are bound to ports by the thread's own rotation over ALU0, ALU1
-and ALU/BR, which advances by every ALU micro-op the thread dispatches. In
-dynamic mode they go to the ALU ports with the fewest waiting micro-ops of all
-threads. The binding of a thread's micro-ops, and therefore the issue queue
-they occupy, depends in static mode only on that thread's own micro-ops.
+and ALU/BR, which starts at ALU0 after reset. It advances by every ALU
+micro-op that the thread takes in R1, including those of a group that a flush
+squashes in R2. The binding of a thread's micro-ops, and therefore the issue
+queue they occupy, depends in static mode only on that thread's own micro-ops.
 
 Static mode does not partition select bandwidth. Threads that share a port take
 turns at its select, so a thread's micro-ops can wait longer in its own quarter
@@ -962,12 +1063,12 @@ A thread is miss-throttled while the micro-op at the head of its reorder
 buffer is a load whose applied status was ``LoadMiss`` and that has not
 completed, and for 16 cycles after the last cycle in which that held. The
 status counts from the cycle after the replay unit applies it (S+5 of the
-load). A miss-throttled thread uses its minimum as its cap for every
-resource, so it cannot grow past its minimums but keeps what it holds. The
+load). The load counts as not completed also in the cycle of its REFILL
+completion. A missed head load that a full flush kills holds the condition
+until the walk-back has passed it, up to the cycle before the killed entries
+leave ``rob_count``. A miss-throttled thread uses its minimum as its cap for
+every resource, so it cannot grow past its minimums but keeps what it holds. The
 throttle is shown in ``status_o[T].miss_throttled`` and in ``THREAD_STATE(T)``
 bit 2, one cycle after the cycle that decides it, and it takes effect on the
 allowances from the cycle after that. In static mode the minimum equals the
 cap, so the throttle changes nothing there.
-
-``THREAD_STATE(T)`` bit 3 shows the replay throttle, ``status_o[T].replay_throttled``,
-which is described with the replayed issues above.
