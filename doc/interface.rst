@@ -557,8 +557,9 @@ state. It is woken by its interrupt input or by a wake write. A killed thread is
 flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
 
-The park of a WFI takes effect in its commit cycle C, so ``status_o[T].state``
-shows ``ThreadParked`` from C, two cycles before the WFI's retire slot. A killed
+A WFI parks its thread from C+1, the cycle after its commit, so
+``status_o[T].state`` shows ``ThreadParked`` one cycle before the WFI's retire
+slot. A killed
 thread shows ``ThreadStopped`` from the flush of the kill on. A kill written to
 a stopped thread is taken again, with a flush that kills nothing and another
 ``RedirectStop``.
@@ -703,7 +704,7 @@ the other waiting threads and moves the round-robin pointer like any other.
 
 A mispredict flush restores a checkpoint when its branch holds one. A branch
 takes a checkpoint in R2 when one is free and its thread holds fewer than
-eight. Every other flush, including every flush with ``all`` set, walks back.
+eight (fewer than six in static mode, see Static mode). Every other flush, including every flush with ``all`` set, walks back.
 A checkpoint is free again, and no longer held by its thread, from t+2 when its
 branch resolves correctly on ALU/BR in t, and from F+1 after the flush that
 restores it or kills its branch. A flush with ``all`` set kills the branches of
