@@ -131,11 +131,13 @@ run_one() {
   echo "$verdict $(($(date +%s) - start)) ${cpu:-?}" >"$out/$base.result"
 }
 
-# Read the known failures
-declare -A known
+# Read the known failures, each with the verdict it expects
+declare -A known expected
 if [ -f "$known_list" ]; then
-  while read -r name reason; do
+  while read -r name verdict reason; do
     [[ "${name:-}" =~ ^(#|$) ]] && continue
+    [[ $verdict =~ ^[A-Z]+$ ]] || { echo "formal: FAILED, known failure $name has no verdict" && exit 1; }
+    expected[$name]=$verdict
     known[$name]=${reason:-listed}
   done <"$known_list"
 fi
@@ -183,13 +185,15 @@ for name in "${names[@]}"; do
     [ -f "$out/$base.log" ] && tail -n 5 "$out/$base.log" | sed 's/^/  /'
   fi
 
-  # Count a listed failure apart, and name a listed run that now passes
+  # Count a listed failure of the expected verdict apart, and name a listed run
+  # that now passes
   if [ "$verdict" = PASS ]; then
     [ -n "${known[$name]:-}" ] && echo "  listed as a known failure, it now passes"
-  elif [ -n "${known[$name]:-}" ]; then
+  elif [ -n "${known[$name]:-}" ] && [ "$verdict" = "${expected[$name]}" ]; then
     echo "  known issue: ${known[$name]}"
     known_failed=$((known_failed + 1))
   else
+    [ -n "${known[$name]:-}" ] && echo "  not its known failure: expected ${expected[$name]}, seen $verdict"
     failed=$((failed + 1))
   fi
 done

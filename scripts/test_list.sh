@@ -4,9 +4,10 @@ jobs=$((YSMT_JOBS > 8 ? 8 : YSMT_JOBS)) started=$SECONDS
 log() { echo "[$tag] $*"; }
 
 # Read the test list, its known failures and the tests named. A known failure
-# without a reason takes the default given, or stops the run without one.
+# gives the pattern of its expected verdict in quotes, then its reason. Without
+# a reason it takes the default given, or stops the run.
 names=() args=() selected=()
-declare -A known=()
+declare -A known=() expected=()
 read_tests() {
   local list=$1 known_list=$2 default=$3 name rest wanted count i
   shift 3
@@ -15,6 +16,8 @@ read_tests() {
   done < <(sed 's/#.*//' "$list")
   while read -r name rest; do
     [ -n "$name" ] || continue
+    [[ $rest =~ ^\"([^\"]+)\"[[:space:]]*(.*)$ ]] || { log "ERROR: known failure $name has no verdict" && exit 1; }
+    expected[$name]=${BASH_REMATCH[1]} rest=${BASH_REMATCH[2]}
     [ -n "$rest$default" ] || { log "ERROR: known failure $name has no reason" && exit 1; }
     known[$name]=${rest:-$default}
   done < <(sed 's/#.*//' "$known_list" 2>/dev/null)
@@ -50,7 +53,9 @@ build_testbench() {
 
 # Run one test and leave its verdict in NAME.result once it has ended. A
 # runner's not_ready names what the test lacks, and failure is the pattern of
-# the log line that gives the cause of a failure.
+# the log lines that give the cause of a failure. The first of them is the
+# verdict, and all of them but a bare closing FAIL line follow it when the
+# testbench itself ended the run.
 not_ready() { :; }
 run_test() {
   local name=${names[$1]} begin=$SECONDS lacking status
@@ -73,25 +78,33 @@ run_test() {
       echo "FAIL timed out after $limit s"
     else
       echo "FAIL $(grep -m 1 -E "$failure" "$logs/$name.log" || echo "exit $status, no verdict")"
+      [ $status -ne 0 ] || grep -E "$failure" "$logs/$name.log" | grep -vx "FAIL $name"
     fi
   fi >"$logs/$name.verdict"
   mv "$logs/$name.verdict" "$logs/$name.result"
 }
 
-# Report the ended tests in list order, or every test with "all"
+# Report the ended tests in list order, or every test with "all". A listed
+# test is a known issue only if every cause line of its log matches the
+# expected verdict, so that any other failure of it fails the run.
 passed=0 failed=0 known_failed=0 next=0
 report() {
-  local name verdict
+  local name verdict causes other
   while [ $next -lt ${#selected[@]} ]; do
     name=${names[${selected[$next]}]}
     [ "${1:-}" = all ] || [ -f "$logs/$name.result" ] || return
-    verdict=$(cat "$logs/$name.result" 2>/dev/null || echo "FAIL no verdict")
+    verdict=$(head -n 1 "$logs/$name.result" 2>/dev/null || echo "FAIL no verdict")
+    causes=$(tail -n +2 "$logs/$name.result" 2>/dev/null)
+    other=$(grep -vE -- "${expected[$name]:-^}" <<<"$causes" | tail -n 1)
     if [[ $verdict == PASS* ]]; then
       log "$name: PASS (${verdict#PASS }${known[$name]:+, listed as a known failure, it now passes})"
       passed=$((passed + 1))
-    elif [ -n "${known[$name]:-}" ]; then
+    elif [ -n "${known[$name]:-}" ] && [ -n "$causes" ] && [ -z "$other" ]; then
       log "$name: FAIL, known issue (${known[$name]}): ${verdict#FAIL }"
       known_failed=$((known_failed + 1))
+    elif [ -n "${known[$name]:-}" ]; then
+      log "$name: FAIL, not its known failure: expected \"${expected[$name]}\", seen \"${other:-${verdict#FAIL }}\""
+      failed=$((failed + 1))
     else
       log "$name: FAIL: ${verdict#FAIL }"
       failed=$((failed + 1))
