@@ -137,7 +137,8 @@ def report_block(block, paths, info, sources, excluded, target, enforce):
     # Check each cover point in its named test
     table = rows(points_file, r"^(\w+)\s+(\w+)\s*(?:#.*)?$", "NAME TEST")
     named = dict(match.groups() for match in table)
-    known = {match.group(1) for match in rows(known_file, r"^(\w+)\s+\S.*$", "NAME REASON")}
+    known = {match.group(1) for match in rows(known_file, r'^(\w+)\s+"([^"]+)"\s+\S.*$', 'NAME "VERDICT" REASON')
+             if "cover point" in match.group(2)}
     points = sorted({name for counts in runs.values() for name in counts} | set(named))
     out += [f"Cover points of the {title} testbench", "",
             f"{'Cover point':32} {'Count':>9} {'Tests':>6}  Named test (count)"]
@@ -149,7 +150,7 @@ def report_block(block, paths, info, sources, excluded, target, enforce):
         verdict = ("NOT IN DATA" if not hits else "NO NAMED TEST" if not test else "NEVER REACHED" if not any(hits)
                    else "NO DATA OF ITS TEST" if f"{prefix}_{test}" not in runs
                    else "NOT REACHED BY ITS TEST" if not test_count else "")
-        # Report a point whose named test is a listed known failure, without failing on it
+        # Report a point whose named test is listed as failing on a cover point, without failing on it
         if verdict and test in known:
             verdict += ", NAMED TEST IS A KNOWN FAILURE"
             listed.append(point)
