@@ -290,8 +290,18 @@ Variable                 Meaning
 The last four serve the gate-level test (Gate-level checks below).
 
 The script exits non-zero when a test fails or cannot run. A test named in
-``dv/tests/known_failures.list`` still runs, but its failure is reported as a
-known issue and does not fail the script.
+``dv/tests/known_failures.list`` still runs. Its row gives the expected verdict
+in quotes, an extended regular expression, and then the reason. Every failure
+line of the log except the closing ``FAIL NAME`` line must match the verdict,
+and the five rows expect the line of their missed cover point (for example
+``[5648] TLM ERROR: cover point walker_pick_cancelled never reached``). Such a
+failure is reported as a known issue and does not fail the script. Any other
+failure of a listed test, such as a mismatch, an assertion, a watchdog stop or
+a time-out, fails the script, and its line gives the expected and the seen
+verdict. A listed test that passes is reported as now passing. For example,
+``YSMT_RUN_ARGS=+watchdog=20 bash dv/scripts/run_top.sh walk_moved_three``
+exited 1 and printed ``walk_moved_three: FAIL, not its known failure`` with the
+seen verdict ``FAIL walk_moved_three (watchdog: no retirement for 21 cycles)``.
 
 ``dv/tests/tests.list`` holds one test per line: the name, the program and the
 plusargs. The program is a case of ``dv/tests/cases`` or
@@ -1333,11 +1343,16 @@ harness in SymbiYosys cover mode. A cover statement that is not reached within
 the depth of its task fails that task, and a ``bmc`` task without a ``cover``
 task of the same depth in its file is reported as ``NOCOVER`` and fails.
 
-A run listed in ``formal/known_failures.list`` with its reason is reported as
-a known issue. It is counted as failed in the closing line of the script, but
-alone it does not make the exit status non-zero, which is the rule of
-``dv/tests/known_failures.list`` for the top-level tests. A listed run that
-passes is named in the output, so that its line can be removed.
+A run listed in ``formal/known_failures.list`` gives the verdict it expects
+and its reason. When it ends with that verdict, it is reported as a known
+issue. It is counted as failed in the closing line of the script, but alone it
+does not make the exit status non-zero, which is the rule of
+``dv/tests/known_failures.list`` for the top-level tests. A listed run with any
+other verdict fails the script, and the output gives the expected and the seen
+verdict. A listed run that passes is named in the output, so that its line can
+be removed. For example, ``FORMAL_TIMEOUT=30 bash scripts/formal.sh
+regs_partition:prove`` exited 1 and printed ``not its known failure: expected
+NOCOVER, seen TIMEOUT``.
 
 The Yosys front end (``read_slang``) takes immediate assertions, so each
 property is computed in a checker module of ``dv/props`` and asserted there.
@@ -2173,8 +2188,9 @@ the share block. ``dv/coverage/cover_points.txt`` names the test that must
 reach each point, and the report prints every count, the number of tests that
 reached it, and the count in the named test. The report fails when a point is
 not reached by its named test, unless that test is listed in
-``dv/tests/known_failures.list``. Such a point is then printed as a known issue
-beside the failure of its test.
+``dv/tests/known_failures.list`` with a missed cover point as its expected
+verdict. Such a point is then printed as a known issue beside the failure of
+its test.
 
 .. table:: Cover points
 

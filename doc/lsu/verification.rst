@@ -390,9 +390,11 @@ of ``dv/lsu/tests.list``, a few at a time, each into its own log in
    bash dv/lsu/run.sh random_mix litmus_mp_fence
 
 ``YSMT_JOBS`` sets the number of build and run jobs. A test passes when its log
-ends with ``PASS NAME``. A test listed in ``dv/lsu/known_failures.list`` with its
-reason is reported as a known issue and does not fail the run. Any other
-failure, a missing verdict line, a crash or a time-out fails it.
+ends with ``PASS NAME``. A test listed in ``dv/lsu/known_failures.list`` gives
+its expected verdict in quotes and its reason. When every failure line of its
+log matches that verdict, the closing ``FAIL NAME: N errors`` line included, it
+is reported as a known issue and does not fail the run. Any other failure, a
+missing verdict line, a crash or a time-out fails it.
 ``make coverage-lsu`` runs the same tests with ``YSMT_COVERAGE=1`` on a model
 built with line, branch and user coverage, and writes
 ``build/coverage/data/lsu_<test>.dat`` for the coverage report.
