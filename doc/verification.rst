@@ -1352,7 +1352,8 @@ other verdict fails the script, and the output gives the expected and the seen
 verdict. A listed run that passes is named in the output, so that its line can
 be removed. For example, ``FORMAL_TIMEOUT=30 bash scripts/formal.sh
 regs_partition:prove`` exited 1 and printed ``not its known failure: expected
-NOCOVER, seen TIMEOUT``.
+NOCOVER, seen TIMEOUT``. In a copy of the tree whose list expects ``FAIL``, the
+same run exited 1 with ``expected FAIL, seen NOCOVER``.
 
 The Yosys front end (``read_slang``) takes immediate assertions, so each
 property is computed in a checker module of ``dv/props`` and asserted there.
