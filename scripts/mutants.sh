@@ -88,7 +88,7 @@ run_mutant() {
       (cd "$dir" && YSMT_LSU_BUILD=build/lsu YSMT_JOBS=1 YSMT_VERILATOR_ARGS="$lsu_split" TEST_TIMEOUT=$limit \
         bash dv/lsu/run.sh "${test#lsu:}")
     fi >"$dir.log" 2>&1
-    verdict=$(cat "$dir/build/${test%%:*}/logs/${test#*:}.result" 2>/dev/null || echo "FAIL no verdict")
+    verdict=$(head -n 1 "$dir/build/${test%%:*}/logs/${test#*:}.result" 2>/dev/null || echo "FAIL no verdict")
     case $verdict in
       PASS*) verdict=survived ;;
       *"timed out"*) verdict="not run: time-out after $limit s" ;;
