@@ -18,6 +18,8 @@ read_tests() {
     [ -n "$name" ] || continue
     [[ $rest =~ ^\"([^\"]+)\"[[:space:]]*(.*)$ ]] || { log "ERROR: known failure $name has no verdict" && exit 1; }
     expected[$name]=${BASH_REMATCH[1]} rest=${BASH_REMATCH[2]}
+    grep -qE -- "${expected[$name]}" /dev/null
+    [ $? -lt 2 ] || { log "ERROR: known failure $name has a verdict that is no regular expression" && exit 1; }
     [ -n "$rest$default" ] || { log "ERROR: known failure $name has no reason" && exit 1; }
     known[$name]=${rest:-$default}
   done < <(sed 's/#.*//' "$known_list" 2>/dev/null)
