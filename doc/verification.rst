@@ -293,7 +293,7 @@ The script exits non-zero when a test fails or cannot run. A test named in
 ``dv/tests/known_failures.list`` still runs. Its row gives the expected verdict
 in quotes, an extended regular expression, and then the reason. Every failure
 line of the log except the closing ``FAIL NAME`` line must match the verdict,
-and the five rows expect the line of their missed cover point (for example
+and every row expects the line of its missed cover point (for example
 ``[5648] TLM ERROR: cover point walker_pick_cancelled never reached``). Such a
 failure is reported as a known issue and does not fail the script. Any other
 failure of a listed test, such as a mismatch, an assertion, a watchdog stop or
