@@ -535,9 +535,18 @@ module ysmt_recovery
       start_pc_d[thread] = start_accept ? ctrl.start_pc : start_pc_q[thread];
 
       // Update the thread itself and wake it on its interrupt
+      // Until a queued kill is broadcast, a park or wake without a start acts on the
+      // thread as it stands, so its shares follow the control bits in the meantime.
       state_d[thread] = base;
       if (!start_held && !kill_queued && !ctrl.kill) begin
         state_d[thread] = seen;
+      end else if (!start_held) begin
+        if (ctrl.park && base == ThreadRunning) begin
+          state_d[thread] = ThreadParked;
+        end
+        if (ctrl.wake && state_d[thread] == ThreadParked) begin
+          state_d[thread] = ThreadRunning;
+        end
       end
       if (state_d[thread] == ThreadParked && irq_q[thread]) begin
         state_d[thread] = ThreadRunning;

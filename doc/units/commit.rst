@@ -237,8 +237,9 @@ pending, is held until the thread is stopped and the flush of its last kill is o
 kill and a start written together therefore stop the thread and start it again.
 A park or wake written with a held start, or while it is held, acts on the
 started thread, so the start can leave it parked. A kill written later cancels a
-held start. A park or wake written with a kill, or while a kill is pending, has
-no effect when no start is held.
+held start. A park or wake written with a kill, or while a kill is pending,
+acts on the thread as it stands when no start is held, and the kill's flush then
+stops it.
 
 Timing
 ------
