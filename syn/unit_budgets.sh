@@ -15,33 +15,68 @@ not_run() {
 command -v sta >/dev/null || not_run "sta is not installed"
 [ -n "${FLOW_HOME:-}" ] || not_run "FLOW_HOME is not set"
 [ -f "$engine/netlist.v" ] || not_run "no engine netlist in $engine"
+top=$(sed -n 's/^top: //p' "$engine/report.txt" 2>/dev/null)
+top=${top:-ysmt_engine}
 rm -rf "$out"
-mkdir -p "$out/lib"
+mkdir -p "$out/SS/lib" "$out/FF/lib"
 
-# Unpack the slow-corner libraries
-unpack_ss_libs "$out/lib"
+# Collect the macro libraries, whose single corner is used at both corners
 macro_libs=""
 for name in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
   macro_libs+=" $FLOW_HOME/platforms/asap7/lib/NLDM/$name.lib"
 done
 
-# Time the engine and write one fragment per unit instance
-cat >"$out/budgets.tcl" <<EOT
+# Time the engine at one corner and write the figures of every unit instance
+# The slow corner (SS) gives the latest arrivals and the earliest setup requirements,
+# and the fast corner (FF) the earliest arrivals and the latest hold requirements.
+write_corner() {
+  local corner=$1 delay=$2
+  unpack_libs "$corner" "$out/$corner/lib"
+  cat >"$out/$corner/budgets.tcl" <<EOT
 foreach lib {${libs[*]} $macro_libs} {
   read_liberty \$lib
 }
 read_verilog $engine/netlist.v
-link_design ysmt_engine
+link_design $top
 read_sdc syn/constraints.sdc
 source syn/unit_budgets.tcl
-report_checks -path_delay max -format end > $out/engine_check.txt
+report_checks -path_delay $delay -format end > $out/$corner/engine_check.txt
 foreach unit [unit_instances] {
-  write_unit_budget \$unit $out
+  write_unit_figures \$unit $delay $out/$corner
 }
 EOT
-echo "unit-budgets: timing $engine/netlist.v at the slow corner"
-sta -no_init -no_splash -exit "$out/budgets.tcl" 2>&1 | grep -v '^Warning 1212' | tee "$out/sta.log"
-ls "$out"/u_*.sdc >/dev/null 2>&1 || not_run "no fragment written, see $out/sta.log"
+}
+write_corner SS max
+write_corner FF min
+
+# Run both corners side by side
+echo "unit-budgets: timing $engine/netlist.v ($top) at the SS and FF corners"
+pids=()
+for corner in SS FF; do
+  (
+    status=0
+    sta -no_init -no_splash -exit "$out/$corner/budgets.tcl" >"$out/$corner/sta.log" 2>&1 || status=$?
+    echo "$status" >"$out/$corner/status.txt"
+    echo "unit-budgets: $corner timing ended with exit $status"
+  ) &
+  pids+=($!)
+done
+wait "${pids[@]}"
+for corner in SS FF; do
+  [ "$(cat "$out/$corner/status.txt")" = 0 ] || not_run "OpenSTA failed at $corner, see $out/$corner/sta.log"
+  ! grep -q '^Error' "$out/$corner/sta.log" || not_run "OpenSTA error at $corner, see $out/$corner/sta.log"
+  ls "$out/$corner"/u_*.txt >/dev/null 2>&1 || not_run "no unit figures at $corner, see $out/$corner/sta.log"
+done
+
+# Join the figures of both corners into one fragment per unit instance
+for figures in "$out"/SS/u_*.txt; do
+  name=${figures##*/}
+  echo "write_unit_budget ${name%.txt} $out/SS $out/FF $out"
+done | { echo "source syn/unit_budgets.tcl"; cat; } >"$out/join.tcl"
+sta -no_init -no_splash -exit "$out/join.tcl" 2>&1 | tee "$out/join.log"
+! grep -q '^Error' "$out/join.log" || not_run "the figures of the corners could not be joined, see $out/join.log"
+[ "$(ls "$out"/u_*.sdc | wc -l)" = "$(ls "$out"/FF/u_*.txt | wc -l)" ] ||
+  not_run "the corners give different unit instances, see $out/join.log"
 
 # Keep the fragments in syn/budgets, named by the engine run, when BUDGETS_RUN names it
 if [ -n "${BUDGETS_RUN:-}" ]; then

@@ -89,10 +89,13 @@ proc fold {name index value keep} {
   }
 }
 
-# Write the budget fragment of one unit instance
-proc write_unit_budget {unit out_dir} {
+# Write the figures of one unit instance at one corner
+# A line gives a port, its direction and its latest (max) or earliest (min) figure,
+# or a dash when no timed path reaches it.
+proc write_unit_figures {unit delay out_dir} {
   set budget [dict create]
   set ports {}
+  set index [expr {$delay eq "max" ? 0 : 1}]
   foreach pin [get_pins $unit/*] {
     set port [get_property $pin lib_pin_name]
     regsub {\[[0-9]+\]$} $port {} port
@@ -108,41 +111,72 @@ proc write_unit_budget {unit out_dir} {
     if {$direction eq "input"} {
       foreach driver [joined_pins $pin $unit outside] {
         if {[$driver is_driver]} {
-          fold $port 0 [pin_arrival $driver max] max
-          fold $port 1 [pin_arrival $driver min] min
+          fold $port $index [pin_arrival $driver $delay] $delay
         }
       }
       continue
     }
 
     # Take an output from its loads outside the unit
+    set keep [expr {$delay eq "max" ? "min" : "max"}]
     foreach load [joined_pins $pin $unit outside] {
       if {[$load is_load]} {
-        fold $port 0 [pin_required $load max] min
-        fold $port 1 [pin_required $load min] max
+        fold $port $index [pin_required $load $delay] $keep
       }
     }
   }
 
   set name [lindex [split $unit /] end]
-  set file [open [file join $out_dir $name.sdc] w]
-  puts $file "# Budgets of $unit from the engine netlist, written by syn/unit_budgets.tcl"
+  set file [open [file join $out_dir $name.txt] w]
+  puts $file "unit $unit"
   foreach entry [lsort -index 0 $ports] {
     lassign $entry port direction
-    set late [expr {[dict exists $budget [list $port 0]] ? [dict get $budget [list $port 0]] : ""}]
-    set early [expr {[dict exists $budget [list $port 1]] ? [dict get $budget [list $port 1]] : ""}]
-    if {$late eq "" || $early eq ""} {
-      puts $file "# $port ($direction): no timed path in the engine"
-      continue
+    set key [list $port $index]
+    puts $file [list $port $direction [expr {[dict exists $budget $key] ? [dict get $budget $key] : "-"}]]
+  }
+  close $file
+  puts "unit-budgets: wrote the $delay figures of $name ([llength $ports] ports)"
+}
+
+# Write the budget fragment of one unit instance from its figures of both corners
+# The latest arrival and the earliest setup requirement come from the slow corner,
+# and the earliest arrival and the latest hold requirement from the fast corner.
+proc write_unit_budget {name max_dir min_dir out_dir} {
+  foreach delay {max min} dir [list $max_dir $min_dir] {
+    set path [file join $dir $name.txt]
+    if {![file exists $path]} {
+      error "no $delay figures of $name in $dir"
     }
-    if {$direction eq "input"} {
+    set input [open $path]
+    set lines [split [string trim [read $input]] "\n"]
+    close $input
+    set unit($delay) [lindex [lindex $lines 0] 1]
+    set figures($delay) [dict create]
+    foreach line [lrange $lines 1 end] {
+      lassign $line port direction value
+      dict set figures($delay) $port [list $direction $value]
+    }
+  }
+  if {[lsort [dict keys $figures(max)]] ne [lsort [dict keys $figures(min)]]} {
+    error "the ports of $name differ between the corners"
+  }
+
+  set file [open [file join $out_dir $name.sdc] w]
+  puts $file "# Budgets of $unit(max) from the engine netlist, max at SS and min at FF, written by\
+    syn/unit_budgets.tcl"
+  foreach port [lsort [dict keys $figures(max)]] {
+    lassign [dict get $figures(max) $port] direction late
+    set early [lindex [dict get $figures(min) $port] 1]
+    if {$late eq "-" || $early eq "-"} {
+      puts $file "# $port ($direction): no timed path in the engine"
+    } elseif {$direction eq "input"} {
       puts $file "unit_input_budget $port $late $early"
     } else {
       puts $file "unit_output_budget $port $late $early"
     }
   }
   close $file
-  puts "unit-budgets: wrote $name.sdc ([llength $ports] ports)"
+  puts "unit-budgets: wrote $name.sdc ([dict size $figures(max)] ports)"
 }
 
 # List the unit instances
