@@ -51,10 +51,14 @@ def main():
     except (ValueError, KeyError) as error:
         fail(unit, f"unreadable metric: {error}")
 
-    # Take the slack of every corner and the unrouted nets
+    # Take the slack of every corner and check, and the unrouted nets
     slack = {}
+    untimed = []
     nets = None
-    corner_line = re.compile(r"corner (WC|BC) (setup|hold): worst slack (-?[\d.]+) ps, from (\S+) to (\S+)$")
+    checks = ("setup", "hold", "recovery", "removal")
+    corner_line = re.compile(r"corner (WC|BC) (setup|hold|recovery|removal): worst slack (-?[\d.]+) ps, "
+                             r"from (\S+) to (\S+)$")
+    no_path_line = re.compile(r"corner (WC|BC) (setup|hold|recovery|removal): no path$")
     nets_line = re.compile(r"nets: (\d+) signal nets, (\d+) unrouted$")
     for line in files["corners"].read_text().splitlines():
         match = corner_line.match(line)
@@ -62,13 +66,19 @@ def main():
             slack[(match.group(1), match.group(2))] = (float(match.group(3)), match.group(4),
                                                        match.group(5))
             continue
+        match = no_path_line.match(line)
+        if match:
+            untimed.append((match.group(1), match.group(2)))
+            continue
         match = nets_line.match(line)
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
         fail(unit, f"unparsed line in 6_corners.rpt: {line}")
+    for corner, check in untimed:
+        fail(unit, f"no {check} path at {corner}, so the check could not be made")
     for corner in ("WC", "BC"):
-        for check in ("setup", "hold"):
+        for check in checks:
             if (corner, check) not in slack:
                 fail(unit, f"no {check} slack at {corner}")
     if nets is None:
@@ -98,10 +108,11 @@ def main():
     # Write the row of the layout table
     figures = [unit, str(cells), f"{area:.0f}"]
     figures += [f"{slack[(corner, check)][0]:.0f}" for corner in ("WC", "BC")
-                for check in ("setup", "hold")]
+                for check in checks]
     figures += [str(drc), str(nets[1]), str(minutes), str(round(peak_kb / 1048576, 1))]
     (run / "row.txt").write_text("|".join(figures) + "\n")
-    print("pnr-check: unit|cells|area um^2|WC setup|WC hold|BC setup|BC hold|DRC|unrouted|minutes|peak GB")
+    print("pnr-check: unit|cells|area um^2|WC setup|WC hold|WC recovery|WC removal|BC setup|BC hold|"
+          "BC recovery|BC removal|DRC|unrouted|minutes|peak GB")
     print("pnr-check: " + "|".join(figures))
 
     # Judge the layout

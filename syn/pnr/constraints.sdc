@@ -17,11 +17,13 @@ set clock_reference [get_pins [lindex [lsort $clock_pins] 0]]
 # The engine run gives, for every unit port, the earliest and latest arrival at an input
 # and the earliest and latest required time at an output. An output delay is the part of
 # the cycle that the engine spends after the port.
+set budgeted_ports {}
 proc unit_input_budget {port max_arrival min_arrival} {
   set ports [get_ports -quiet $port]
   if {[llength $ports] == 0} {
     return
   }
+  lappend ::budgeted_ports $port
   set reference $::clock_reference
   set_input_delay -clock clk_i -reference_pin $reference -max $max_arrival $ports
   set_input_delay -clock clk_i -reference_pin $reference -min $min_arrival $ports
@@ -32,6 +34,7 @@ proc unit_output_budget {port max_required min_required} {
   if {[llength $ports] == 0} {
     return
   }
+  lappend ::budgeted_ports $port
   set reference $::clock_reference
   set_output_delay -clock clk_i -reference_pin $reference -max [expr {3125 - $max_required}] \
     $ports
@@ -41,7 +44,10 @@ proc unit_output_budget {port max_required min_required} {
 # Read the budgets of the unit
 source $::env(PNR_BUDGET_SDC)
 
-# Exclude the reset input
-# The asynchronous reset is an engine input that is released from a synchronizer
-# outside the engine, so its timing belongs to the reset tree and not to the unit.
-set_false_path -from [get_ports rst_ni]
+# Check that the reset is timed
+# rst_ni is released synchronously to clk_i by a reset synchronizer outside the
+# engine, so it is budgeted as a data input and checked for recovery and removal
+# through the unit's own reset tree. Without a budget it would go untimed.
+if {[llength [get_ports -quiet rst_ni]] > 0 && [lsearch -exact $budgeted_ports rst_ni] < 0} {
+  error "the budgets of $::env(PNR_BUDGET_SDC) give rst_ni no input delay"
+}

@@ -1,12 +1,20 @@
 # Corner slack and routing report
 
-# Write the worst setup and hold slack of every corner
+# Write the worst setup, hold, recovery and removal slack of every corner
+# Setup and hold paths are those of the clock's path group, and recovery and removal
+# checks those of the asynchronous group, which holds the checks of the reset pins.
 set report_file [file join $::env(REPORTS_DIR) 6_corners.rpt]
 set report [open $report_file w]
+set groups [sta::path_group_names]
+set clock_group [get_full_name [get_clocks clk_i]]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set path_ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
-      -sort_by_slack]
+  foreach {check delay group} [list setup max $clock_group hold min $clock_group \
+    recovery max asynchronous removal min asynchronous] {
+    set path_ends {}
+    if {[lsearch -exact $groups $group] >= 0} {
+      set path_ends [find_timing_paths -path_delay $delay -path_group $group -scenes $corner \
+        -group_path_count 1 -sort_by_slack]
+    }
     if {[llength $path_ends] == 0} {
       puts $report "corner $corner $check: no path"
       continue
