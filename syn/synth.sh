@@ -44,7 +44,8 @@ if [ "$retime" = 1 ]; then
     echo "synth: $name: NOT RUN: no netlist to time again in $out"
     exit 1
   }
-  synth_summary=$(sed -n 's/^synthesis time: //p' "$out/report.txt" 2>/dev/null || true)
+  synth_summary=$(sed -n 's/^synthesis time: \(.*\) (earlier run, netlist timed again)$/\1/p; t; s/^synthesis time: //p' \
+    "$out/report.txt" 2>/dev/null || true)
   rm -rf "$out/lib" "$out"/sta_* "$out"/sta.* "$out"/*_path*.txt "$out/worst_paths.txt" "$out/report.txt"
 else
   rm -rf "$out"
