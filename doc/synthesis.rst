@@ -5,16 +5,129 @@ Synthesis and timing
 then the load-store unit (LSU), and times every netlist at 320 MHz (3.125 ns).
 Every run reads the design with ``read_slang -D SYNTHESIS``, maps it with Yosys
 and ABC (delay target 3125 ps) onto the ASAP7 RVT slow-corner libraries, and
-times it with OpenSTA against ``syn/constraints.sdc``, or
-``syn/lsu/constraints.sdc`` for the LSU (Load-store unit). The runs do not
-belong in CI. The results are placed in ``build/syn``, one folder per unit,
-``build/syn/engine`` for the engine and ``build/syn/lsu`` for the LSU.
+times it with OpenSTA at the slow corner (SS) and the fast corner (FF) against
+``syn/constraints.sdc``, or ``syn/lsu/constraints.sdc`` for the LSU (Load-store
+unit). The runs do not belong in CI. The results are placed in ``build/syn``,
+one folder per unit, ``build/syn/engine`` for the engine and ``build/syn/lsu``
+for the LSU.
+
+``make synth`` fails when a run was not made (missing tool, library, report
+section, or a run over its time limit) or has a negative slack that it judges
+(Timing checks, below).
+
+Constraints
+-----------
 
 In the engine and unit runs every input except the clock arrives 625 ps after
-the clock edge, and every output must be valid 625 ps before the next edge. The reset is not timed,
-because it is unbuffered before placement. ``make synth`` fails when a run was
-not made (missing tool, library, report section, or a run over its time limit)
-or has negative slack.
+the clock edge at the latest, and every output must be valid 625 ps before the
+next edge. Every port also has a minimum delay of its own. It stands for a
+neighbouring flop of the kinds that the synthesis maps to (``DFFHQNx1`` and
+``DFFASRHQNx1``), with the figures of the fast-corner library that are worst
+for hold.
+
+.. table:: Port delays of ``syn/constraints.sdc``
+
+   ===============================  ===========  ===========  ==============================================
+   Ports                            Maximum      Minimum      Reason for the minimum
+   ===============================  ===========  ===========  ==============================================
+   Every input except ``clk_i``,    625 ps       32 ps        Earliest clock to QN of ``DFFHQNx1`` at FF,
+   ``rst_ni`` among them                                      at the smallest clock slew and load of its
+                                                              table (32.2 ps)
+   Every output                     625 ps       -35 ps       Largest D hold of ``DFFASRHQNx1`` at FF (34.6
+                                                              ps, at the largest clock slew), so an output
+                                                              must hold until 35 ps after the edge
+   ===============================  ===========  ===========  ==============================================
+
+The same minimum delays are used at the slow corner, where a neighbouring flop
+would be later, so the hold checks at SS are pessimistic.
+
+The reset (``rst_ni``) is asserted asynchronously and released synchronously
+to ``clk_i`` by a reset synchronizer outside the block (Interface, Reset). It
+therefore takes the budgets of a data input and is checked for recovery
+against its latest release and for removal against its earliest. Before
+placement the reset net is unbuffered and its port is driven ideally, so it is
+timed as an ideal network. The recovery and removal checks then compare the
+budgets with the recovery and removal times of the flops alone.
+
+Timing checks
+~~~~~~~~~~~~~
+
+Each corner is timed by an OpenSTA run of its own, and the two run side by
+side, so they take about as long as one and need twice the memory. Setup and
+hold are the paths of the clock's path group, and recovery and removal the
+checks of the asynchronous group.
+
+.. table:: Checks of every synthesis run
+
+   ==========  ==============================================  ==============================================
+   Check       SS                                              FF
+   ==========  ==============================================  ==============================================
+   Setup       Worst path, worst path of each kind (register   Worst path, judged
+               to register, input to register, register to
+               output, input to output), total negative
+               slack, failing endpoints among the 5,000 worst
+               register endpoints, judged
+   Hold        Worst path, worst path of each kind, failing    Worst path, worst path of each kind, failing
+               endpoints among the 5,000 worst, judged         endpoints among the 5,000 worst, judged
+   Recovery    Worst check, judged                             Worst check, judged
+   Removal     Worst check, reported and not judged            Worst check, judged
+   ==========  ==============================================  ==============================================
+
+Removal at SS is not judged, because it compares the earliest release of a
+fast-corner flop with the removal time of a slow-corner flop, and no reset
+tree delays the release before placement. It gives 4 ps at a ``RESETN`` pin
+and -11 ps at the ``SETN`` pin of a flop that resets to one. The layouts check
+removal at both corners through their reset trees.
+
+The report of a run (``report.txt``) prefixes every figure with its corner.
+The SS run also writes the worst setup path (``worst_path.txt``), the worst
+register path (``reg2reg_path.txt``) and the path list (``worst_paths.txt``).
+Each corner writes its worst hold paths (``hold_path_SS.txt``,
+``hold_path_FF.txt``) and its reset checks (``reset_path_SS.txt``,
+``reset_path_FF.txt``).
+
+You can time the netlist of an earlier run again without synthesizing it.
+``SYNTH_RETIME=1`` keeps the run folder and its netlist and repeats only the
+timing, so a netlist can be timed with new constraints:
+
+.. code-block:: sh
+
+   SYNTH_RETIME=1 make synth-engine
+
+The report then keeps the synthesis time of the earlier run. The target fails
+when the folder holds no netlist.
+
+.. table:: Runs of the two-corner timing on the current design
+
+   =================================  ============================  ==========================  ==========================
+   Figure                             ``ysmt_commit_recovery``,     ``ysmt_rob_commit``         ``ysmt_recovery``
+                                      2 ROB rows
+   =================================  ============================  ==========================  ==========================
+   Cells                              34,246                        1,925                       11,665
+   Worst setup slack, SS              753 ps                        115 ps                      1042 ps
+   Worst setup slack, FF              1627 ps                       1023 ps                     1468 ps
+   Worst hold slack, SS               13 ps                         13 ps                       13 ps
+   Worst hold slack, FF               3 ps                          3 ps                        3 ps
+   Hold, register to register, FF     31 ps                         43 ps                       41 ps
+   Failing hold endpoints             0                             0 of 524                    0 of 2,895
+   Recovery, SS and FF                2512 ps, 2507 ps              2516 ps, 2507 ps            2516 ps, 2507 ps
+   Removal, SS (not judged) and FF    -11 ps, 6 ps                  4 ps, 15 ps                 4 ps, 15 ps
+   Timing run time, both corners      57 s to 97 s                  3 s to 5 s                  25 s
+   =================================  ============================  ==========================  ==========================
+
+The unit columns are ``make synth-ysmt_rob_commit`` and ``make
+synth-ysmt_recovery``. The cluster column is ``SYNTH_TOP=ysmt_commit_recovery
+SYNTH_DEFINES="YSMT_ROB_ROWS=2" bash syn/synth.sh`` with the hierarchy kept.
+Every run met its judged checks. The worst hold path at FF runs from a flop
+straight to an output (``commit_release_o``, ``cp_release_o``), which leaves
+38 ps after the edge against the 35 ps hold of the neighbour. The worst hold
+path at SS starts at an input that reaches a flop with no logic (32 ps against
+a 19 ps hold). The negative SS removal of the cluster is at the ``SETN`` pin
+of ``u_rob/free_rows_q``. The engine and the LSU have not been timed with
+these checks. On the reduced cluster the SS run took 57 s and the FF run 28 s,
+against 29 s for the earlier SS setup run alone, so the hold checks add to the
+SS run and the FF run ends first. The run times vary with the load of the
+machine, which was shared with other work at a load of 11 to 15.
 
 Engine run
 ----------
@@ -48,14 +161,13 @@ address being written returns, while the behavioural array returns the old
 data. The macro libraries have one corner, which is used with the slow standard
 cells.
 
-The run has a limit of three hours (``SYNTH_ENGINE_LIMIT`` in seconds). When it
-is exceeded, or when Yosys or OpenSTA fail, the target writes "not run" and the
-reason to ``build/syn/engine/report.txt`` and exits non-zero. The report gives
-the totals of cells, area, flops and macros, the worst path from and to
-registers, inputs and outputs, the total negative slack and the number of
-failing endpoints among the 5,000 worst register endpoints. The worst paths are
-written in full to ``worst_path.txt`` and ``reg2reg_path.txt``. The lists of
-ten paths below were printed by the report of runs B to D. OpenSTA gives
+The run has a limit of three hours (``SYNTH_ENGINE_LIMIT`` in seconds) for
+synthesis and for each corner of the timing. When it is exceeded, or when Yosys
+or OpenSTA fail, the target writes "not run" and the reason to
+``build/syn/engine/report.txt`` and exits non-zero. The report gives the totals
+of cells, area, flops and macros and the figures of both corners (Timing
+checks). The lists of ten paths below were printed by the report of runs B to
+D. OpenSTA gives
 longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
 
 .. table:: Results of ``make synth-engine``
@@ -78,7 +190,10 @@ longer path lists from ``netlist.v`` with ``report_checks -group_path_count``.
    Timing run time                     1,333 s       1,759 s       1,068 s       829 s         1,696 s       1,185 s       544 s         1,398 s
    ==================================  ============  ============  ============  ============  ============  ============  ============  ============
 
-Each column is one run of ``make synth-engine`` on a different design:
+Runs A to H were timed for setup at the slow corner only, with one delay as
+both the maximum and the minimum of a port and with the reset not timed, so
+they give no hold, recovery or removal figure. Each column is one run of
+``make synth-engine`` on a different design:
 
 * Run A was made before selective replay, the per-thread shares and the
   allocation-mask change of the free lists.
@@ -461,11 +576,12 @@ run one unit with ``make synth-ysmt_dispatch``, which writes its report to
    ``ysmt_issue_queue``  59,782   676               ``poison_mask_i`` to ``select_o``, 1824 ps
    ``ysmt_dispatch``     5,616    856               ``fe_group_i`` to ``r1_store_o``, 1644 ps
    ``ysmt_free_list``    71,010   860               ``release_i`` to ``thread_regs_q``, 2231 ps
-   ``ysmt_rob_commit``   1,831    4                 ``head_i`` to ``log_pop_o``, 2496 ps
+   ``ysmt_rob_commit``   1,925    115               ``head_i`` to ``log_pop_o``, 2385 ps
    ``ysmt_recovery``     11,665   1042              ``cpl_branch_i`` to ``trunc_seq_o``, 1458 ps
    ====================  =======  ================  ==================================================
 
-The path times include the 625 ps input delay. The worst paths of all five
+The slacks are those of setup at SS, and the path times include the 625 ps
+input delay. The worst paths of all five
 units run from an input, so they depend on the budget of the neighbouring unit
 more than on the unit itself. The free-list row was measured with
 ``make synth-ysmt_free_list`` after the allocation masks were changed to two
@@ -688,36 +804,59 @@ Unit budgets
 The input and output delays of a unit are taken from the engine run, so a path
 that crosses units is timed with the logic of its neighbours. ``make
 unit-budgets`` runs ``syn/unit_budgets.sh``, which loads the engine netlist of
-``build/syn/engine`` into OpenSTA with the slow-corner libraries and the engine
-constraints (``syn/constraints.sdc``). For every pin of a unit instance it
-follows the net through the hierarchy to the leaf pins outside the unit:
+``build/syn/engine`` (or of the run that ``ENGINE_RUN`` names) into OpenSTA
+twice, side by side, with the engine constraints (``syn/constraints.sdc``). The
+run with the slow-corner libraries gives the maximum delays, and the run with
+the fast-corner libraries the minimum delays. For every pin of a unit instance
+each run follows the net through the hierarchy to the leaf pins outside the
+unit:
 
-* At an input, the latest and earliest arrival at the driving pin give the
-  maximum and minimum input delay.
-* At an output, the earliest required time of the loads for setup and the
-  latest required time for hold give the maximum output delay (the period less
-  the required time) and the minimum output delay (the negated hold
+* At an input, the latest arrival at the driving pin at SS gives the maximum
+  input delay, and the earliest arrival at FF the minimum input delay.
+* At an output, the earliest required time of the loads for setup at SS gives
+  the maximum output delay (the period less the required time), and the latest
+  required time for hold at FF the minimum output delay (the negated hold
   requirement).
 
 The bits of a port are folded into one budget, the latest arrival and the
-earliest setup requirement of any bit, and one fragment per unit instance is
-written to ``build/budgets/<instance>.sdc``. With ``BUDGETS_RUN`` set to the
-name of the engine run, the script also keeps the fragments in
-``syn/budgets``, each with a first line that names the run, so that a layout
-can start without an engine run of its own. ``make pnr`` takes the fragment
-of ``build/budgets`` when there is one and that of ``syn/budgets`` otherwise.
-The fragments in ``syn/budgets`` are generated from engine run H. A port with no timed path in the engine (a constant or an
-unloaded output) is listed as a comment and left unconstrained. The SDC of the
-layout reads the fragment of its unit (IQ0 takes the budgets of ``u_iq0``, the
-free list those of the integer free list).
+earliest setup requirement of any bit at SS and the earliest arrival and the
+latest hold requirement of any bit at FF. The figures of the two runs are
+joined into one fragment per unit instance, written to
+``build/budgets/<instance>.sdc``. The top is read from the report of the run,
+so a cluster run can give budgets too. With ``BUDGETS_RUN`` set to the name of
+the engine run, the script also keeps the fragments in ``syn/budgets``, each
+with a first line that names the run, so that a layout can start without an
+engine run of its own:
+
+.. code-block:: sh
+
+   make synth-engine                  # or SYNTH_RETIME=1 make synth-engine
+   BUDGETS_RUN=<run> make unit-budgets
+
+``make pnr`` takes the fragment of ``build/budgets`` when there is one and that
+of ``syn/budgets`` otherwise. A port with no timed path in the engine (a
+constant or an unloaded output) is listed as a comment and left
+unconstrained. The SDC of the layout reads the fragment of its unit (IQ0 takes
+the budgets of ``u_iq0``, the free list those of the integer free list).
+
+The reset input of a unit takes its budget from the engine's ``rst_ni`` in the
+same way (625 ps and 32 ps when the engine distributes it without cells). The
+SDC of the layout stops with an error when the fragment gives ``rst_ni`` no
+input delay, because the reset would otherwise go untimed. The fragments in
+``syn/budgets`` are generated from engine run H, which timed the reset as a
+false path and took its minimum delays from the slow corner. They list
+``rst_ni`` as untimed, so ``make pnr`` stops on them until they are generated
+again from an engine run with the current constraints.
 
 The engine run has an ideal clock. In the layout the delays are referenced to
 the clock pin of one flop of the unit (``-reference_pin``), so that the unit's
 own clock tree does not count against its ports. This assumes that the clock
 tree of the engine reaches every unit with the same delay. The minimum delays
-come from the slow corner, and they are also used at the fast corner, where the
-neighbouring logic would be faster. The hold figures at the fast corner are
-therefore optimistic for paths that start at a unit input.
+come from the fast corner and are also used at the slow corner. For an input
+that is pessimistic, because the neighbour is later at SS. For an output it
+can be optimistic, because a flop's hold time is larger at SS than at FF. On
+the reduced commit cluster the hold requirement of ``rec_cause_o`` of the
+commit unit is 9 ps at FF and 16 ps at SS.
 
 Unit sizes
 ~~~~~~~~~~
@@ -771,11 +910,16 @@ Pass criteria
 ~~~~~~~~~~~~~
 
 A layout passes when every signal net is routed, the detailed router reports no
-DRC violation, and no setup or hold slack is negative at either corner.
-``syn/pnr_check.py`` fails on a miss, and also on a missing report or section
-and on a line it cannot parse. The corner figures come from
-``syn/pnr/corners.tcl``, which the flow runs after its final report (on the
-extracted parasitics) and which writes ``6_corners.rpt``. The cell count is
+DRC violation, and no setup, hold, recovery or removal slack is negative at
+either corner. ``syn/pnr_check.py`` fails on a miss, and also on a missing
+report or section, on a check with no path and on a line it cannot parse. The
+corner figures come from ``syn/pnr/corners.tcl``, which the flow runs after its
+final report (on the extracted parasitics) and which writes ``6_corners.rpt``.
+It gives the worst setup and hold path of the clock's path group and the worst
+recovery and removal check of the asynchronous group at each corner. The
+reset is timed from the budget of ``rst_ni`` through the unit's own reset tree,
+which the flow buffers. ``row.txt`` gives the four slacks of WC, then those of
+BC. The cell count is
 that of the flow's synthesis, and the area is the final area of the standard
 cells and macros.
 
@@ -832,8 +976,10 @@ cells and macros.
    ``ysmt_issue_stage``    Full              3,880     697      451      103      632      40       0      36        Run H     Pass
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
-The cell counts come from the synthesis step of the flow, which maps with the
-flow's own ABC script and buffers, so they are mostly higher than those of the
+Every layout of this table was made and checked with the reset as a false
+path, so it gives no recovery or removal figure, and its minimum budgets came
+from the slow corner. The cell counts come from the synthesis step of the
+flow, which maps with the flow's own ABC script and buffers, so they are mostly higher than those of the
 engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
 slack at WC, on the path through the allowances to the thread choice that
@@ -864,20 +1010,52 @@ at 5.1 GB. The queue was stopped before the CI run of the tree. The units not
 laid out are left for later runs, and a layout that misses gets its path fixed
 in the RTL and one more run.
 
+Check of the layout constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout constraints were read in OpenROAD with the synthesized netlist of
+``make synth-ysmt_rob_commit``, the WC and BC libraries of the flow and
+``syn/pnr/corners.tcl``, as the final report reads them but without placement,
+so with an ideal clock and no wires. The budgets were the fragment of
+``u_rob_commit`` from the reduced commit cluster run (Timing checks) and the
+flat budgets.
+
+.. table:: ``6_corners.rpt`` of ``ysmt_rob_commit`` before placement
+
+   ================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+   Budgets           WC setup    WC hold     WC          WC          BC setup    BC hold     BC          BC
+                                             recovery    removal                             recovery    removal
+   ================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+   Cluster fragment  565 ps      45 ps       2516 ps     4 ps        898 ps      4 ps        2507 ps     15 ps
+   Flat              115 ps      13 ps       2516 ps     4 ps        1023 ps     4 ps        2507 ps     15 ps
+   ================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+
+Every worst recovery and removal check runs from ``rst_ni`` to the ``RESETN``
+pin of a flop of ``commit_release_o``. With the fragment of engine run H in
+``syn/budgets`` the SDC stopped with its error on ``rst_ni``.
+``syn/pnr_check.py`` was run on run folders made from this report with the
+other reports filled in and no unrouted net. It passed the report as written
+and failed on a negative recovery slack at WC, a negative
+removal slack at BC, a missing recovery or removal line, a removal line with no
+path and a report of setup and hold alone.
+
 Flow check with flat budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Before an engine run exists, you can check the flow on a unit with the flat
-budgets of ``syn/pnr/flat_budget.sdc`` (every input arrives 625 ps after the
-clock edge and at the edge at the earliest, every output leaves 625 ps for the
-engine and has no hold requirement):
+budgets of ``syn/pnr/flat_budget.sdc``. They follow ``syn/constraints.sdc``.
+Every input, ``rst_ni`` among them, arrives 625 ps after the clock edge at the
+latest and 32 ps after it at the earliest, and every output leaves 625 ps for
+the engine and must hold for 35 ps after the edge.
 
 .. code-block:: sh
 
    PNR_UNIT=ysmt_wakeup PNR_BUDGET_SDC=$PWD/syn/pnr/flat_budget.sdc make pnr
 
 These budgets hide the paths that cross units, so a result is a check of the
-flow and not a figure of the unit in the engine.
+flow and not a figure of the unit in the engine. The runs in the table below
+were made with the earlier flat budgets, which had no hold requirement on
+outputs and left the reset untimed.
 
 .. table:: Flow check of ``PNR_UNIT=<unit> PNR_BUDGET_SDC=<flat budgets> make pnr``
 
@@ -923,8 +1101,8 @@ the kept unit outputs on the path, because the other nets of a flat netlist are
 unnamed. The run has a limit of one hour (``SYNTH_LSU_LIMIT`` in seconds), and
 ``make synth`` fails when it was not made or has negative slack.
 
-The budgets stand for the core and the data cache around the LSU. Each is a
-fraction of the 3125 ps cycle.
+The budgets stand for the core and the data cache around the LSU. Each
+maximum is a fraction of the 3125 ps cycle.
 
 .. table:: Budgets of ``syn/lsu/constraints.sdc``
 
@@ -941,8 +1119,15 @@ fraction of the 3125 ps cycle.
    ``dc_read_o``                         Leaves by 30 % (output        The read request is registered at the end
                                          delay 2188 ps)                of A, and the cache starts the tag and
                                                                        data reads of M from it
-   ``rst_ni``                            Not timed                     Unbuffered before placement
+   ``rst_ni``                            Arrives at 30 % (938 ps),     Released synchronously to ``clk_i`` by a
+                                         recovery and removal          reset synchronizer outside the block
+                                         checked
    ====================================  ============================  ==========================================
+
+Every input, the cache responses and ``rst_ni`` among them, arrives 32 ps
+after the clock edge at the earliest, and every output must hold for 35 ps
+after the edge, the minimum delays of ``syn/constraints.sdc`` (Constraints).
+The run is timed at both corners with the checks of every synthesis run.
 
 A load that hits therefore has 20 % of the cycle (625 ps) in W from the cache
 data to ``load_cpl_o`` and ``load_status_o``, for the byte merge with forwarded
@@ -1008,7 +1193,8 @@ Limits of the estimates
 
 These are estimates before placement. The clock is ideal with no uncertainty,
 there are no wires or wire load, the flops were mapped but not sized, the
-output ports carry no load and the inputs are driven ideally, hold time and the
-reset recovery checks are not looked at, and only the slow corner is timed. In
+output ports carry no load and the inputs are driven ideally. The reset net is
+ideal, so recovery and removal are checked against the budgets alone, and no
+hold path has been repaired, so a hold figure is that of the mapped netlist. In
 the unit runs the ALU buses feed only IQ0. In the engine run they reach the
 other queues and rename as well, but still without wires.
