@@ -221,9 +221,10 @@ with their reason.
    ===============================  ========================================================
    Path                             Reason
    ===============================  ========================================================
-   From ``rst_ni``                  The asynchronous reset is unbuffered before placement, so
-                                    only data pins are timed. Reset recovery is checked after
-                                    placement.
+   From ``rst_ni``                  The reset is released synchronously to ``clk_i`` and is
+                                    timed as an input. Before placement its net is ideal, and
+                                    removal at the slow corner is reported but not judged.
+                                    The layouts check recovery and removal at both corners.
    Register-file macro pins         The macro libraries have one corner, which is used with
                                     the slow-corner standard cells.
    ===============================  ========================================================

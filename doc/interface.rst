@@ -535,9 +535,11 @@ When requests meet
 Reset
 -----
 
-``rst_ni`` resets every control register of the engine asynchronously. While
-it is low, every valid output (``fe_accept_o``, ``redirect_o``, ``issue_o``,
-``flush_o``, ``retire_o``, ``rf_read_o``) is low and every input is ignored. The
+``rst_ni`` resets every control register of the engine. It is asserted
+asynchronously and must be released synchronously to ``clk_i``, from a reset
+synchronizer outside the engine. While it is low, every valid output
+(``fe_accept_o``, ``redirect_o``, ``issue_o``, ``flush_o``, ``retire_o``,
+``rf_read_o``) is low and every input is ignored. The
 first cycle after reset is a normal cycle: an APB access is served, and a
 group presented then is taken from the second cycle on. After reset the map of
 thread T holds integer x1 to x31 in physical registers 31T+1 to 31T+31 and f0

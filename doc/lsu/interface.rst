@@ -697,8 +697,9 @@ table below gives the other meetings.
 Reset
 -----
 
-``rst_ni`` resets the block asynchronously and must be released synchronously
-to ``clk_i``. The block has no other reset domain. While ``rst_ni`` is low:
+``rst_ni`` resets the block. It is asserted asynchronously and must be
+released synchronously to ``clk_i``, from a reset synchronizer outside the
+block. The block has no other reset domain. While ``rst_ni`` is low:
 
 * every queue and every pipeline stage is empty, and no write awaits its
   answer,

@@ -90,8 +90,8 @@ issue is a data corruption or a hang.
 | `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers, and the proof of the age guard's rule on its model; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`: every test that a row names run on the design, then every row run against its test in a copy of the tree, and the eqy proof of the row marked equivalent | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
-| `make synth` | Synthesis and timing of single units (`make synth-<unit>`), of the whole engine (`make synth-engine`) and of the LSU (`make synth-lsu`) on ASAP7, pre-placement estimates, from `syn/synth.sh` | no |
-| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`), or the flat budgets for a unit of the LSU (`ysmt_lsu_<unit>`, none laid out yet); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
+| `make synth` | Synthesis and timing of single units (`make synth-<unit>`), of the whole engine (`make synth-engine`) and of the LSU (`make synth-lsu`) on ASAP7, pre-placement estimates at the slow and fast corners with setup, hold, recovery and removal checks and a minimum delay on every port, from `syn/synth.sh`; `SYNTH_RETIME=1` times the netlist of an earlier run again without synthesis | no |
+| `PNR_UNIT=<unit> make pnr` | Layout of one unit with the OpenROAD flow on ASAP7, with setup, hold, recovery and removal checked at the slow and fast corners, with input and output budgets from the engine run (`make unit-budgets`, maximums at the slow corner and minimums at the fast corner), or the flat budgets for a unit of the LSU (`ysmt_lsu_<unit>`, none laid out yet); `PNR_RETIME=1` times a finished layout again with the current budgets (its first run had not ended when this was written) | no |
 | `make gate-sim`, `make gate-groups`, `make gate-x` | Units of a synthesized netlist in place of their RTL in one four-thread top-level test (`GATE_UNITS` names units by module or instance path), every group of `dv/gate/groups.txt` in turn, and the netlist in Icarus from unknown values with idle inputs, every output bit named and checked against its valid (`GATE_SYNTH` names the synthesis folder) | no |
 
 `make pnr` lays out units under 40,000 cells of the engine run at full size.
@@ -103,7 +103,9 @@ and the map table keep every port width. The index, sequence and count ports
 of the reduced reorder buffer and `free_o` of the reduced free lists are
 narrower than in the engine, and the reduced free lists (about 38,700 cells)
 are over the aim of 25,000 cells. The budgets of engine run H are kept in
-`syn/budgets`, so `make pnr` needs no engine run of its own.
+`syn/budgets`, but they leave the reset untimed, so `make pnr` stops on them
+until they are generated again (`BUDGETS_RUN=<run> make unit-budgets`) from an
+engine run with the current constraints.
 
 The test command is `make lint elab coverage formal mutants`. The coverage
 runs are the test runs, so the suites do not run twice: their verdicts are
