@@ -38,8 +38,10 @@ for hold.
                                                               must hold until 35 ps after the edge
    ===============================  ===========  ===========  ==============================================
 
-The same minimum delays are used at the slow corner, where a neighbouring flop
-would be later, so the hold checks at SS are pessimistic.
+The same minimum delays are used at the slow corner. There a neighbouring flop
+would launch later, so the hold checks of inputs are pessimistic, but it holds
+for longer (up to 74 ps in the SS table of ``DFFASRHQNx1``), so the hold
+checks of outputs at SS are not the worst case.
 
 The reset (``rst_ni``) is asserted asynchronously and released synchronously
 to ``clk_i`` by a reset synchronizer outside the block (Interface, Reset). It

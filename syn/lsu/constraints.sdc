@@ -11,8 +11,9 @@ create_clock -name clk_i -period $period [get_ports clk_i]
 # DFFASRHQNx1). The minimum delays take the fast-corner library (FF) figures that are
 # worst for hold. Its earliest clock to QN is 32 ps (DFFHQNx1 at the smallest clock
 # slew and load of the table), and its largest D hold is 35 ps (DFFASRHQNx1, 34.6 ps
-# at the largest clock slew). The same minimum delays are used at the slow corner,
-# where they are early.
+# at the largest clock slew). The same minimum delays are used at the slow corner.
+# There an input minimum is early, but a flop holds for up to 74 ps, so the output
+# minimum is not the worst case.
 set neighbour_clock_to_output 32
 set neighbour_hold 35
 
