@@ -601,16 +601,17 @@ When requests meet
 Reset
 -----
 
-``rst_ni`` resets every control register of the engine asynchronously. While
-it is low, every valid output (``fe_accept_o``, ``redirect_o``, ``issue_o``,
-``flush_o``, ``retire_o``, ``rf_read_o``) is low and every input is ignored. The
-first cycle after reset is a normal cycle for the front-end channel, and a
-group presented then is taken from the second cycle on. The APB port holds
-``apb_pready_o`` low while ``rst_ni`` is low and until the first rising edge of
-``clk_i`` at which ``rst_ni`` is high, so no access phase completes in reset.
-An access phase that falls in reset or before that edge is held with wait
-states and completes in the cycle after the edge, and a write takes effect
-then. After reset the map of
+``rst_ni`` resets every control register of the engine. It is asserted
+asynchronously and must be released synchronously to ``clk_i``, from a reset
+synchronizer outside the engine. While it is low, every valid output
+(``fe_accept_o``, ``redirect_o``, ``issue_o``, ``flush_o``, ``retire_o``,
+``rf_read_o``) is low and every input is ignored. The first cycle after reset
+is a normal cycle for the front-end channel, and a group presented then is
+taken from the second cycle on. The APB port holds ``apb_pready_o`` low while
+``rst_ni`` is low and until the first rising edge of ``clk_i`` at which
+``rst_ni`` is high, so no access phase completes in reset. An access phase that
+falls in reset or before that edge is held with wait states and completes in
+the cycle after the edge, and a write takes effect then. After reset the map of
 thread T holds integer x1 to x31 in physical registers 31T+1 to 31T+31 and f0
 to f31 in physical registers 32T to 32T+31, and every other physical register
 is free. A reset in mid-traffic discards everything in flight, so the front
