@@ -42,6 +42,14 @@ start pc and the comparison starts again from the first reference entry. The
 front end presents a group in the first cycle after every reset, so every test
 also checks that the engine does not take it before the second cycle.
 
+The APB master of the top level, like that of the register unit test and of
+the gate-level reset harness, keeps an access in its access phase until
+``apb_pready_o`` is high and samples the slave in the middle of each cycle. A
+test fails when ``apb_pready_o`` stays low for more than four cycles of an
+access phase after reset, when ``apb_pready_o`` is high in a cycle in which
+``rst_ni`` is low, or when ``apb_pslverr_o`` is high while ``apb_pready_o`` is
+low. Each rule is reported at the first cycle that breaks it.
+
 Reference model
 ---------------
 
@@ -234,7 +242,12 @@ the K entries leave ``rob_count``:
 
 The model follows the checkpoint rule of the rename chapter to know which
 branches hold one: a branch takes a checkpoint in R2 when its thread holds
-fewer than eight and one of the 24 is free. The ports show when a checkpoint
+fewer than its limit and one of the 24 is free. The limit is eight, and in
+static mode the checkpoints divided among the threads, at most eight (six in
+the full build, eight in the two-thread build). The model takes ``MODE`` from
+the writes that complete at the APB port, and a branch taken in R1 from the
+access phase of a ``MODE`` write to two cycles after it may be under either
+limit. The ports show when a checkpoint
 is given back (the completion of a correct branch, a flush that kills it, a
 restore) but not the cycle from which rename can reuse it, so a checkpoint
 given back up to three cycles before R2 counts as possibly held, and a branch
@@ -242,6 +255,15 @@ whose count falls in that range may or may not hold one. The summary line
 ``TLM walker`` gives the moved walk-backs whose D was checked exactly, the
 walk-backs paused by a mispredict of their own thread and the branches with
 and without a checkpoint and undecided.
+
+The recovery of every mispredict is checked against this rule when its killed
+entries leave ``rob_count`` before any later flush of its thread. It must be a
+restore when its branch holds a checkpoint for certain, and a walk-back when
+the branch holds none for certain. A difference is printed as a status count
+difference that names the branch. The summary line ``TLM checkpoints`` gives
+the mispredicts checked, the restores and walk-backs of each thread, and the
+branches that got no checkpoint only because their thread held the static
+limit.
 
 Until the departure is known, the register counts are compared against a
 range, because the killed destinations may have left in any number from F+2
@@ -328,6 +350,10 @@ instead, and a program fails to build when its reference retires more than
    ``+reset_at=N``           Reset again in cycle N, in mid-traffic
    ``+reset_cycles=N``       Length of that reset (3)
    ``+apb_after_reset``      Read ``ID`` in the first cycle after each reset
+   ``+apb_reset_write=N``    Write ``MODE`` with 1 across the first reset of five
+                             cycles, the setup phase in reset cycle N. The access
+                             must complete in the second cycle after reset, and
+                             ``MODE`` must then read 1
    ``+drain_cycles=N``       Cycles allowed for the final drain (3000)
    ``+progress_every=N``     Progress line every N cycles (20000)
    ``+wake_parked=N``        Wake a thread over APB after N cycles parked
@@ -381,6 +407,11 @@ instead, and a program fails to build when its reference retires more than
                              micro-ops of their thread
    ``+tlm_cover=NAME,...``   Cover points of the reference model that must be
                              reached (see below)
+   ``+isolation_thread=T``   Checkpoint isolation of thread T, see below, with the
+                             other threads ``+isolation_others=HEX``, the window
+                             ``+isolation_window`` (1500), its earliest start
+                             ``+isolation_from`` (600) cycles after reset and its
+                             marker ``+isolation_marker_pc=PC``
    ========================  =========================================================
 
 A measurement window must close before the first thread ends its program,
@@ -393,7 +424,10 @@ The neighbor models take ``+seed``, ``+mispredict_pct``, ``+mispredict_pc``,
 also takes ``+miss_address`` and ``+conflict_address``, lists of 8-byte words
 whose loads always miss, or conflict the first time, which the replay tests use
 to place a miss on one load. ``+mispredict_pc`` is a list of branch pcs that
-the front end always mispredicts.
+the front end always mispredicts. The execution model also takes
+``+late_branch_mask=HEX`` and ``+late_branch_delay=N``: every conditional
+branch of the threads in the mask completes N cycles after its presentation,
+or in the next cycle in which the ALU/BR completion port is free.
 
 The reference model prints every load-dependence figure on the line
 ``TLM load dependence``. It follows the architectural registers of each
@@ -461,6 +495,11 @@ are on and every test ends with the drain check.
    ``reset_mid_mispredicts``           Reset in mid-traffic during mispredicts and misses
    ``reset_mid_branches``              A one-cycle reset in mid-traffic during mispredicts and gaps
    ``first_cycle_after_reset``         A group presented in the first cycle after reset
+   ``apb_write_in_reset``              A ``MODE`` write whose access phase starts in the second cycle of
+                                       reset. ``apb_pready_o`` must stay low in reset, and the write
+                                       completes in the second cycle after reset
+   ``apb_write_reset_edge``            The same write with its access phase from the first cycle after
+                                       reset, which takes one wait state
    ``random_s1`` to ``random_s8``      Random programs on fixed seeds with mispredicts, gaps, misses,
                                        conflicts and divide latencies
    ``random_only_addi``,               Random programs restricted to one kind of instruction,
@@ -692,9 +731,10 @@ The block counts these cover points, and a test that names one in
 * ``double_flush_last_reg``, a cycle in which two threads flush and a third
   takes a group with an integer destination while the integer registers in
   flight, summed from ``status_o``, are within four of the pool.
-* ``checkpoint_exhaustion``, a branch renamed while eight older branches of its
-  thread are unresolved, with shares other than the reset values or in static
-  mode.
+* ``checkpoint_exhaustion``, a branch renamed while its thread has as many
+  older branches unresolved as it may hold checkpoints (eight, six in static
+  mode in the full build), with shares other than the reset values or in
+  static mode.
 * ``aged_chosen``, a thread renamed in dynamic mode after a run of passes
   under its ROB minimum that reached the age limit.
 * ``age_write_aged``, a run of passes that goes on across a ``RENAME_AGE``
@@ -809,6 +849,15 @@ The block counts these cover points, and a test that names one in
                                         threads that fill their quarters. Its peak occupancy of every
                                         resource must be the same in both windows
    ``static_mt4_random``                Four random programs in static mode
+   ``static_checkpoint_isolation``      Static mode. Threads 1 to 3 run ``cp_isolation_hold``: a fence,
+                                        eight branches on ready operands whose completions come 3,000
+                                        cycles after their presentation, and a fence. Thread 0 runs
+                                        ``cp_isolation_loop``, six blocks of five independent additions,
+                                        a branch mispredicted every time that resolves at once and one
+                                        addition. Thread 0's retired micro-ops and walk-backs over 1,500
+                                        cycles while the others hold their branches must equal those
+                                        after a reset with the others held back. It must reach
+                                        ``static_checkpoint_limit``
    ``serial_commit_wait_dynamic``,      A thread of CSR accesses alone, then against three streaming
    ``serial_commit_wait_static``        threads (review finding 8). Its longest wait from completion to
                                         retire may grow by six cycles in dynamic mode and by three in
@@ -845,6 +894,18 @@ The block counts these cover points, and a test that names one in
 ``share_fill`` runs six phases, each behind a long divide, that fill in turn the
 FP queue, the memory queue, the integer queues, the integer registers, the FP
 registers and the reorder buffer.
+
+The checkpoint isolation test measures thread 0 in two phases. In the first,
+every thread runs from reset, and the window of 1,500 cycles starts at the
+first retirement of the loop head of thread 0 from cycle 600 on. The testbench
+then resets the engine with threads 1 to 3 held back, writes ``MODE`` again and
+measures a second window in the same way, so both windows start at the same
+point of the loop. Each of threads 1 to 3 must hold eight unresolved branches
+at the start and the end of the first window and none in the second. The test
+prints both windows on a ``MEASURE`` line and fails unless thread 0 retires as
+many micro-ops and walks back as many mispredicts in both. The reference model
+checks the restore or walk-back of every mispredict against the static limit of
+six checkpoints. Threads 1 to 3 are then released and run to their end.
 
 The fairness tests with one missing thread run ``miss_chase`` on thread 0, a
 chain of dependent loads that all miss with a refill latency of 300 cycles, and
@@ -950,6 +1011,17 @@ The rarest of them, the flush of an entry returned by a load status, was
 reached only once in one of the 20 seeds, and at 2,000 cycles an FQ seed missed
 it, so the length was kept. The ``schedule`` part is a list of directed cases of
 the schedule cluster and was not changed.
+
+The APB register unit test (``tb_regs``) drives ``ysmt_regs`` alone and checks
+the reset value, read-back and error answer of every register, the control
+pulses, the state reads and the counters under random traffic. Its last two
+tests write ``MODE`` across a reset of five cycles. In ``write_in_reset`` the
+setup phase falls in the first reset cycle, and ``apb_pready_o`` and
+``apb_pslverr_o`` must be low in every later reset cycle. In
+``write_at_reset_end`` the setup phase falls in the last reset cycle. In both,
+the write must complete in the second cycle after reset and ``MODE`` must then
+read 1. The test runs in the full and in the two-thread build (``regs:full``
+and ``regs:small``).
 
 Mutants
 -------
@@ -1916,7 +1988,9 @@ Icarus. Nothing has an initial value, so every flop starts unknown. The harness
 load status, every divider idle, no interrupt and an idle APB. It holds the
 reset for eight cycles, releases it a quarter cycle after a rising edge,
 samples the outputs in the middle of every cycle for 200 cycles and then reads
-every register that software reads. The outputs must meet the rules of the
+every register that software reads, each access held until ``apb_pready_o``
+is high. ``apb_pready_o`` must be low in every reset cycle, and
+``apb_pslverr_o`` low whenever ``apb_pready_o`` is low. The outputs must meet the rules of the
 synthesis chapter (Reset state of the outputs) in every cycle from the first
 cycle after the release (``GATE_X_KNOWN_BY``, 0 by default). The harness names
 every unknown bit by port and struct field. It takes the field widths from
@@ -2373,6 +2447,9 @@ know fails the test too.
   of its thread, the earliest that the recovery timing allows.
 * ``store_flush_before_retire``, a full flush within two cycles of the commit
   of a store, before the store appears on the retire port.
+* ``static_checkpoint_limit``, a branch that gets no checkpoint because its
+  thread holds the static limit of checkpoints for certain, while fewer than
+  eight are held by it and fewer than 24 in all.
 
 A head event or kill is chosen at the earliest in the cycle after the commit
 choice of the entries older than it, and its flush follows three cycles after

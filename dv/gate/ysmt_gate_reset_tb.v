@@ -22,6 +22,9 @@ module ysmt_gate_reset_tb;
   parameter CheckCycles = 200;
   parameter KnownBy = 0;
 
+  // Wait states allowed in one APB access phase
+  localparam ApbWaitLimit = 4;
+
   localparam real ClockPeriod = 3.125;
 
   // Widths of the package types
@@ -250,6 +253,24 @@ module ysmt_gate_reset_tb;
   integer known_from;
   integer errors;
   integer reported;
+  integer apb_errors;
+  integer waits;
+
+  // APB slave rules: pready low in reset, pslverr low while pready is low
+  task check_apb_rules;
+    begin
+      if (!rst_n && apb_pready !== 1'b0) begin
+        apb_errors = apb_errors + 1;
+        if (apb_errors <= 5) $display("ERROR cycle %0d: apb_pready %b while rst_ni is low", cycle, apb_pready);
+      end
+      if (apb_pslverr !== 1'b0 && apb_pready !== 1'b1) begin
+        apb_errors = apb_errors + 1;
+        if (apb_errors <= 5)
+          $display("ERROR cycle %0d: apb_pslverr %b while apb_pready is %b", cycle, apb_pslverr,
+                   apb_pready);
+      end
+    end
+  endtask
 
   // Count the unknown bits of every field, and those that no known output qualifies
   // A data field is qualified while the valid of its element is known low. A status field
@@ -378,6 +399,20 @@ module ysmt_gate_reset_tb;
         @(posedge clk);
         apb_penable = 1'b1;
         #(ClockPeriod / 2);
+
+        // Hold the access phase until pready is high
+        waits = 0;
+        while (apb_pready !== 1'b1 && waits <= ApbWaitLimit) begin
+          check_apb_rules;
+          waits = waits + 1;
+          @(posedge clk);
+          #(ClockPeriod / 2);
+        end
+        check_apb_rules;
+        if (waits > ApbWaitLimit) begin
+          errors = errors + 1;
+          $display("ERROR read of 0x%03h: apb_pready %b for %0d cycles", address, apb_pready, waits);
+        end
         if (^apb_prdata === 1'bx || apb_pslverr !== 1'b0) begin
           errors = errors + 1;
           $display("ERROR read of 0x%03h: prdata %h, pslverr %b", address, apb_prdata, apb_pslverr);
@@ -392,6 +427,7 @@ module ysmt_gate_reset_tb;
 
   initial begin
     errors = 0;
+    apb_errors = 0;
     known_from = -ResetCycles;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -411,6 +447,7 @@ module ysmt_gate_reset_tb;
         #(ClockPeriod / 2);
       end
       check_outputs;
+      check_apb_rules;
       if (cycle == 0 || cycle == CheckCycles - 1) begin
         $display("gate-x: cycle %0d, %0d unknown control bits, %0d unknown data and status bits",
                  cycle, control_unknown, data_unknown);
@@ -428,11 +465,11 @@ module ysmt_gate_reset_tb;
     // Read the registers after the idle cycles
     read_registers;
 
-    if (errors == 0) begin
+    if (errors == 0 && apb_errors == 0) begin
       $display("PASS gate-x");
     end else begin
-      $display("FAIL gate-x: %0d cycles from cycle %0d on with unknown control bits or unqualified unknown bits, %0d failed register reads",
-               reported, KnownBy, errors - reported);
+      $display("FAIL gate-x: %0d cycles from cycle %0d on with unknown control bits or unqualified unknown bits, %0d failed register reads, %0d cycles that break the APB reset and error rules",
+               reported, KnownBy, errors - reported, apb_errors);
     end
     $finish;
   end

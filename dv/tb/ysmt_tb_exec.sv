@@ -107,11 +107,25 @@ module ysmt_tb_exec
   logic [63:0] seed;
   bit cpl_in_flush;
 
+  // Conditional branches whose completion is held back
+  typedef struct {
+    cpl_t   cpl;
+    longint due;
+  } late_cpl_t;
+
+  logic [NumThreads-1:0] late_branch_mask;
+  int unsigned late_branch_delay;
+  late_cpl_t late_cpls[$];
+  longint exec_cycle;
+
   initial begin
     if (!$value$plusargs("div_latency=%d", div_latency)) div_latency = 12;
     if (!$value$plusargs("div_latency_max=%d", div_latency_max)) div_latency_max = div_latency;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     cpl_in_flush = $test$plusargs("cpl_in_flush");
+    if (!$value$plusargs("late_branch_mask=%h", late_branch_mask)) late_branch_mask = '0;
+    if (!$value$plusargs("late_branch_delay=%d", late_branch_delay)) late_branch_delay = 1;
+    if (late_branch_delay < 1) late_branch_delay = 1;
     if (div_latency < 1) div_latency = 1;
     if (div_latency_max < div_latency) div_latency_max = div_latency;
   end
@@ -380,11 +394,16 @@ module ysmt_tb_exec
       div_cpl_thread_q <= '0;
       div_pointer_q <= '0;
       random_q <= seed ^ 64'h2545_f491_4f6c_dd1d;
+      late_cpls.delete();
+      exec_cycle = 0;
     end else begin
       csr_file_t csr[NumThreads];
       divider_t divider[NumThreads];
       logic [63:0] random;
+      logic alu_br_busy;
       random = random_q;
+      alu_br_busy = 1'b0;
+      exec_cycle++;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         csr[thread] = csr_q[thread];
         divider[thread] = divider_q[thread];
@@ -461,8 +480,26 @@ module ysmt_tb_exec
             if (uop.dst_class == RegInt && uop.dst != '0) int_regs_q[uop.dst] <= result;
             if (uop.dst_class == RegFp) fp_regs_q[uop.dst] <= result;
           end
+
+          // Hold back the completion of a conditional branch of a listed thread
+          if (port == int'(PortAluBr) && uop.insn[6:0] == OpBranch && late_branch_mask[uop.thread]) begin
+            late_cpls.push_back('{cpl: cpl, due: exec_cycle + longint'(late_branch_delay) - 1});
+            cpl = '0;
+          end
         end
+        if (port == int'(PortAluBr)) alu_br_busy = cpl.valid;
         cpl_q[port] <= cpl;
+      end
+
+      // Drop the late completions that a flush kills, then send the oldest due one on a free
+      // ALU/BR completion slot
+      for (int index = late_cpls.size() - 1; index >= 0; index--) begin
+        if (killed(flush_i[late_cpls[index].cpl.thread], late_cpls[index].cpl.seq))
+          late_cpls.delete(index);
+      end
+      if (late_cpls.size() != 0 && !alu_br_busy && late_cpls[0].due <= exec_cycle) begin
+        cpl_q[PortAluBr] <= late_cpls[0].cpl;
+        void'(late_cpls.pop_front());
       end
 
       // FP port, result written in S+2

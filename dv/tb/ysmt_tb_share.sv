@@ -30,6 +30,7 @@ module ysmt_tb_share
     input logic [11:0] apb_paddr_i,
     input logic [31:0] apb_pwdata_i,
     input logic [31:0] apb_prdata_i,
+    input logic        apb_pready_i,
     input logic        apb_pslverr_i,
 
     output int unsigned error_count_o
@@ -447,7 +448,7 @@ module ysmt_tb_share
     logic [31:0] expected;
     share_t value;
     bit refused;
-    if (!(apb_psel_i && apb_penable_i)) return;
+    if (!(apb_psel_i && apb_penable_i && apb_pready_i)) return;
 
     // Version and age limit
     if (apb_paddr_i == AddrVersion) begin
@@ -973,7 +974,8 @@ module ysmt_tb_share
     end
   endfunction
 
-  // A branch renamed while its thread already has eight branches unresolved
+  // A branch renamed while its thread already has as many branches unresolved as it may hold
+  // checkpoints: eight, and in static mode the checkpoints divided among the threads, at most eight
   function automatic void count_checkpoints(int t);
     int   unresolved;
     seq_t seq;
@@ -990,7 +992,7 @@ module ysmt_tb_share
     for (int r = 0; r < NumResources; r++) begin
       if (shares[t][r] != share_reset(resource_e'(r))) shared = 1;
     end
-    if (unresolved >= MaxCheckpointsPerThread && shared) checkpoint_full_branches++;
+    if (unresolved >= ysmt_tb_top.u_tlm.cp_limit(static_mode) && shared) checkpoint_full_branches++;
   endfunction
 
   // Two flushes in one cycle while a third thread takes integer registers at the pool limit
@@ -1324,7 +1326,7 @@ module ysmt_tb_share
         longest_settle_starve, starve_bound + AgePointerPasses);
     require_cover("static_aged", static_aged);
     $display(
-        "SHARE cover: %0d wakes with shares lent out, %0d double flushes with integer registers taken at the pool limit, %0d branches renamed behind eight unresolved under shares",
+        "SHARE cover: %0d wakes with shares lent out, %0d double flushes with integer registers taken at the pool limit, %0d branches renamed behind as many unresolved as their checkpoint limit under shares",
         lent_wakes, double_flush_last_reg, checkpoint_full_branches);
     require_cover("lent_wake", lent_wakes);
     require_cover("double_flush_last_reg", double_flush_last_reg);

@@ -38,6 +38,8 @@ module ysmt_tb_top;
   localparam logic [11:0] UnmappedAddresses[7] = '{
       12'h01C, 12'h0FC, 12'h11C, 12'h180, 12'h21C, 12'h280, 12'hFFC
   };
+  localparam int unsigned ApbWaitLimit = 4;
+  localparam int unsigned ApbResetCycles = 5;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -99,6 +101,28 @@ module ysmt_tb_top;
   longint                                         drain_limit;
   longint                                         progress_every;
   bit                                             apb_after_reset;
+  int unsigned                                    apb_access_waits;
+
+  // APB write across the first reset
+  int unsigned                                    apb_reset_write;
+  int unsigned                                    apb_reset_ready_seen;
+  int unsigned                                    apb_error_idle_seen;
+
+  // Checkpoint isolation in static mode
+  int                                             iso_thread;
+  logic           [    NumThreads-1:0]            iso_others;
+  xlen_t                                          iso_marker_pc;
+  longint                                         iso_from;
+  longint                                         iso_window;
+  int unsigned                                    iso_branches;
+  int                                             iso_phase;
+  longint                                         iso_armed_at;
+  longint                                         iso_start;
+  longint                                         iso_retired;
+  longint                                         iso_mispredicts;
+  longint                                         iso_restores_at;
+  longint                                         iso_walks_at;
+  bit                                             iso_done;
   bit                                             keep_going;
   int unsigned                                    wake_delay;
   int unsigned                                    parked_cycles   [NumThreads];
@@ -279,6 +303,13 @@ module ysmt_tb_top;
       .irq_i         (irq),
       .trap_vector_i (trap_vector),
       .status_i      (status),
+      .apb_psel_i    (apb_psel),
+      .apb_penable_i (apb_penable),
+      .apb_pwrite_i  (apb_pwrite),
+      .apb_paddr_i   (apb_paddr),
+      .apb_pwdata_i  (apb_pwdata),
+      .apb_pready_i  (apb_pready),
+      .apb_pslverr_i (apb_pslverr),
       .error_count_o (tlm_errors),
       .status_error_count_o(tlm_status_errors),
       .drained_o     (drained)
@@ -316,6 +347,7 @@ module ysmt_tb_top;
       .apb_paddr_i  (apb_paddr),
       .apb_pwdata_i (apb_pwdata),
       .apb_prdata_i (apb_prdata),
+      .apb_pready_i (apb_pready),
       .apb_pslverr_i(apb_pslverr),
       .error_count_o(share_errors)
   );
@@ -360,6 +392,17 @@ module ysmt_tb_top;
     if (!$value$plusargs("drain_cycles=%d", drain_limit)) drain_limit = 3000;
     if (!$value$plusargs("progress_every=%d", progress_every)) progress_every = 20000;
     apb_after_reset = $test$plusargs("apb_after_reset");
+    if (!$value$plusargs("apb_reset_write=%d", apb_reset_write)) apb_reset_write = 0;
+    apb_reset_ready_seen = 0;
+    apb_error_idle_seen = 0;
+    if (!$value$plusargs("isolation_thread=%d", iso_thread)) iso_thread = -1;
+    if (!$value$plusargs("isolation_others=%h", iso_others)) iso_others = '0;
+    if (!$value$plusargs("isolation_marker_pc=%h", iso_marker_pc)) iso_marker_pc = '0;
+    if (!$value$plusargs("isolation_from=%d", iso_from)) iso_from = 600;
+    if (!$value$plusargs("isolation_window=%d", iso_window)) iso_window = 1500;
+    if (!$value$plusargs("isolation_branches=%d", iso_branches)) iso_branches = 8;
+    iso_phase = 0;
+    iso_done = 0;
     keep_going = $test$plusargs("keep_going");
     if (!$value$plusargs("wake_parked=%d", wake_delay)) wake_delay = 0;
     if (!$value$plusargs("control_thread=%d", control_thread)) control_thread = 1;
@@ -423,8 +466,11 @@ module ysmt_tb_top;
   end
 
   // Drive one APB access, the setup phase in the current cycle
+  // The access phase lasts until apb_pready is high. Its outputs are sampled in the middle of
+  // each cycle, before the rising edge that completes the access.
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
+    int unsigned waits;
     apb_psel = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite = write;
@@ -432,13 +478,175 @@ module ysmt_tb_top;
     apb_pwdata = wdata;
     @(negedge clk);
     apb_penable = 1'b1;
-    @(posedge clk);
-    rdata = apb_prdata;
-    error = apb_pslverr;
-    if (!apb_pready) tb_fail("apb_pready low");
+    waits = 0;
+    apb_access_waits = 0;
+    forever begin
+      #(ClockPeriod / 4);
+      rdata = apb_prdata;
+      error = apb_pslverr;
+      if (apb_pready) break;
+      if (rst_n) waits++;
+      apb_access_waits++;
+      if (waits > ApbWaitLimit) begin
+        tb_fail($sformatf("apb_pready low for %0d cycles of the access phase to %h after reset",
+                          waits, address));
+        break;
+      end
+      @(negedge clk);
+    end
     @(negedge clk);
     apb_psel = 1'b0;
     apb_penable = 1'b0;
+  endtask
+
+  // APB slave rules seen by the master
+  // apb_pready is low while rst_ni is low, so no access completes in reset, and apb_pslverr is
+  // low whenever apb_pready is low. Each rule is reported in the first cycle that breaks it.
+  always @(negedge clk) begin
+    if (!rst_n && apb_pready !== 1'b0) begin
+      if (apb_reset_ready_seen == 0)
+        tb_fail($sformatf("apb_pready %b while rst_ni is low", apb_pready));
+      apb_reset_ready_seen++;
+    end
+    if (apb_pslverr !== 1'b0 && apb_pready !== 1'b1) begin
+      if (apb_error_idle_seen == 0)
+        tb_fail($sformatf("apb_pslverr %b while apb_pready is %b", apb_pslverr, apb_pready));
+      apb_error_idle_seen++;
+    end
+  end
+
+  // Write MODE with 1 across the first reset, the setup phase in reset cycle N of five
+  // With N of 1 the access phase starts in reset, and with N of 5 it starts in the first cycle
+  // after reset. Either way it must complete in the second cycle after reset, and MODE must
+  // then read 1 when the write completed without an error.
+  task automatic apb_write_across_reset(int unsigned setup_cycle);
+    logic [31:0] rdata;
+    logic error;
+    longint released;
+    longint completed;
+    rst_n = 1'b0;
+    $display("[%0d] %s: MODE write with its setup phase in reset cycle %0d of %0d", cycle,
+             test_name, setup_cycle, ApbResetCycles);
+    fork
+      begin
+        repeat (ApbResetCycles) @(negedge clk);
+        rst_n = 1'b1;
+        released = cycle;
+      end
+      begin
+        repeat (setup_cycle - 1) @(negedge clk);
+        apb_access(1'b1, AddrMode, 32'h1, rdata, error);
+        completed = cycle - 1;
+      end
+    join
+    $display("[%0d] %s: MODE write completed in cycle %0d after reset with error %0d, %0d wait states",
+             cycle, test_name, completed - released + 1, error, apb_access_waits);
+    if (completed - released + 1 != 2)
+      tb_fail($sformatf("MODE write across reset completed in cycle %0d after reset, expected 2",
+                        completed - released + 1));
+    apb_access(1'b0, AddrMode, '0, rdata, error);
+    if (error || rdata != 32'h1)
+      tb_fail($sformatf("MODE reads %h error %0d after a write that completed without an error",
+                        rdata, error));
+  endtask
+
+  // Count the retirements and mispredicts of the measured thread in the current window
+  // The window starts at the first retirement of the marker pc from iso_armed_at on.
+  always @(posedge clk) begin
+    if (rst_n && iso_phase != 0 && iso_thread >= 0) begin
+      if (iso_start < 0 && cycle >= iso_armed_at) begin
+        for (int i = 0; i < NumRetireSlots; i++) begin
+          if (iso_start < 0 && retire[i].valid && int'(retire[i].thread) == iso_thread &&
+              retire[i].pc == iso_marker_pc) begin
+            iso_start = cycle;
+            iso_restores_at = u_tlm.recovery_restores[iso_thread];
+            iso_walks_at = u_tlm.recovery_walks[iso_thread];
+          end
+        end
+      end
+      if (iso_start >= 0 && cycle < iso_start + iso_window) begin
+        for (int i = 0; i < NumRetireSlots; i++) begin
+          if (retire[i].valid && !retire[i].trap && int'(retire[i].thread) == iso_thread)
+            iso_retired++;
+        end
+        if (flush[iso_thread].valid && !flush[iso_thread].all) iso_mispredicts++;
+      end
+    end
+  end
+
+  // Measure one window and check what the other threads hold
+  task automatic isolation_window(int phase, output longint retired, output longint mispredicts,
+                                  output longint restores, output longint walks);
+    int unsigned expected;
+    iso_phase = phase;
+    iso_armed_at = cycle + iso_from;
+    iso_start = -1;
+    iso_retired = 0;
+    iso_mispredicts = 0;
+    expected = (phase == 1) ? iso_branches : 0;
+    while (iso_start < 0 || cycle < iso_start + iso_window + 8) begin
+      @(negedge clk);
+      if (iso_start < 0 && cycle > iso_armed_at + iso_window) begin
+        tb_fail($sformatf("thread %0d did not retire pc %h within %0d cycles", iso_thread,
+                          iso_marker_pc, iso_window));
+        break;
+      end
+      if (iso_start >= 0 && (cycle == iso_start + 1 || cycle == iso_start + iso_window)) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          if (!iso_others[t]) continue;
+          if (u_tlm.unresolved_branches(t) != expected)
+            tb_fail($sformatf("phase %0d: thread %0d holds %0d unresolved branches in cycle %0d of the window, expected %0d",
+                              phase, t, u_tlm.unresolved_branches(t), cycle - iso_start, expected));
+        end
+      end
+    end
+    iso_phase = 0;
+    retired = iso_retired;
+    mispredicts = iso_mispredicts;
+    restores = u_tlm.recovery_restores[iso_thread] - iso_restores_at;
+    walks = u_tlm.recovery_walks[iso_thread] - iso_walks_at;
+    $display("[%0d] %s: phase %0d, thread %0d retired %0d in %0d cycles from cycle %0d, %0d mispredicts, %0d restores, %0d walk-backs",
+             cycle, test_name, phase, iso_thread, retired, iso_window, iso_start, mispredicts,
+             restores, walks);
+  endtask
+
+  // Run the measured thread while the other threads hold their branches, then reset and run it
+  // again while they are held back, and compare the two windows
+  task automatic isolation_phases();
+    logic [31:0] rdata;
+    logic error;
+    longint retired[2];
+    longint mispredicts[2];
+    longint restores[2];
+    longint walks[2];
+    isolation_window(1, retired[0], mispredicts[0], restores[0], walks[0]);
+
+    // Reset with the other threads held, and turn static mode on again
+    $display("[%0d] %s: reset, threads %b held", cycle, test_name, iso_others);
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
+    stop = stop | iso_others;
+    @(negedge clk);
+    apply_reset(reset_cycles);
+    if (static_mode) begin
+      apb_access(1'b1, AddrMode, 32'h1, rdata, error);
+      if (error) tb_fail("MODE write answered with an error");
+    end
+    isolation_window(2, retired[1], mispredicts[1], restores[1], walks[1]);
+    $display("[%0d] %s: releasing threads %b", cycle, test_name, iso_others);
+    stop = stop & ~iso_others;
+
+    $display("MEASURE checkpoint isolation: thread %0d retired %0d micro-ops in %0d cycles with %0d mispredicts, %0d restores and %0d walk-backs while threads %b held %0d branches each, and %0d with %0d mispredicts, %0d restores and %0d walk-backs while they held none",
+             iso_thread, retired[0], iso_window, mispredicts[0], restores[0], walks[0], iso_others,
+             iso_branches, retired[1], mispredicts[1], restores[1], walks[1]);
+    if (retired[0] != retired[1])
+      tb_fail($sformatf("thread %0d retired %0d micro-ops while the other threads held their checkpoints and %0d while they held none",
+                        iso_thread, retired[0], retired[1]));
+    if (walks[0] != walks[1])
+      tb_fail($sformatf("thread %0d walked back %0d mispredicts while the other threads held their checkpoints and %0d while they held none",
+                        iso_thread, walks[0], walks[1]));
+    if (mispredicts[0] == 0) tb_fail("no mispredict of the measured thread in the window");
+    iso_done = 1;
   endtask
 
   // Hold reset, release it on a falling edge
@@ -761,6 +969,7 @@ module ysmt_tb_top;
     if (start_pending) tb_fail($sformatf("thread %0d retired nothing after its start", control_thread));
     if (kill_check_until != 0) tb_fail("kill check still pending at the end");
     if (park_check_until != 0) tb_fail("park check still pending at the end");
+    if (iso_thread >= 0 && !iso_done) tb_fail("checkpoint isolation not measured in both phases");
     if (drained_switch_at != 0 && drained_switches == 0)
       tb_fail("no thread group after a switch to static mode with every thread drained");
     if (reg_write_next < reg_write_names.size())
@@ -1173,11 +1382,13 @@ module ysmt_tb_top;
     $display("[0] %s: start, max %0d cycles, watchdog %0d, reset at %0d", test_name, max_cycles,
              watchdog_limit, reset_at);
     @(negedge clk);
-    apply_reset(5);
+    if (apb_reset_write != 0) apb_write_across_reset(apb_reset_write);
+    else apply_reset(ApbResetCycles);
     if (share_first_access) share_access_after_reset();
     if (apb_after_reset) check_apb_after_reset();
     share_setup();
     replay_write_throttle();
+    if (iso_thread >= 0) isolation_phases();
 
     // Reset once more in mid-traffic
     if (reset_at != 0) begin

@@ -32,6 +32,14 @@ module ysmt_tlm
 
     input thread_status_t [NumThreads-1:0] status_i,
 
+    input logic        apb_psel_i,
+    input logic        apb_penable_i,
+    input logic        apb_pwrite_i,
+    input logic [11:0] apb_paddr_i,
+    input logic [31:0] apb_pwdata_i,
+    input logic        apb_pready_i,
+    input logic        apb_pslverr_i,
+
     output int unsigned                  error_count_o,
     output int unsigned                  status_error_count_o,
     output logic        [NumThreads-1:0] drained_o
@@ -1963,8 +1971,10 @@ module ysmt_tlm
 
   // Checkpoints held, from the rename rule
   //
-  // A branch takes a checkpoint in R2 when its thread holds fewer than eight and
-  // one of the 24 is free. The ports show when a checkpoint is given back (the
+  // A branch takes a checkpoint in R2 when its thread holds fewer than its limit
+  // and one of the 24 is free. The limit is eight, and in static mode the
+  // checkpoints divided among the threads (six in the full build), at most eight.
+  // The ports show when a checkpoint is given back (the
   // completion of a correct branch, a flush) but not the cycle from which rename
   // can reuse it, so a checkpoint released up to CpReuseSlack cycles before R2
   // may still count as held. A branch whose count falls in that range holds a
@@ -1993,6 +2003,51 @@ module ysmt_tlm
   walk_pause_t walk_pauses   [NumThreads][$];
   longint      cp_counts     [3];
 
+  // Static mode from the MODE writes completed at the APB port
+  localparam logic [11:0] AddrMode = 12'h008;
+  localparam int unsigned StaticCheckpoints =
+      (NumCheckpoints / NumThreads < MaxCheckpointsPerThread) ? NumCheckpoints / NumThreads :
+      MaxCheckpointsPerThread;
+  localparam longint ModeSettle = 2;
+
+  bit          mode_static;
+  bit          mode_static_before;
+  longint      mode_written_at;
+  longint      cover_static_cp_limit;
+
+  // Mispredicts whose killed entries left as a restore or a walk-back, per thread
+  longint      recovery_restores  [NumThreads];
+  longint      recovery_walks     [NumThreads];
+  longint      recovery_checked;
+
+  function automatic int unsigned cp_limit(bit static_mode);
+    return static_mode ? StaticCheckpoints : MaxCheckpointsPerThread;
+  endfunction
+
+  // Follow MODE. A new mode applies to groups taken in R1 from the second cycle after the
+  // access phase, and the cycles around it take either limit.
+  function automatic void take_apb();
+    if (!(apb_psel_i && apb_penable_i && apb_pready_i && apb_pwrite_i && !apb_pslverr_i)) return;
+    if (apb_paddr_i != AddrMode || apb_pwdata_i[0] == mode_static) return;
+    mode_static_before = mode_static;
+    mode_static = apb_pwdata_i[0];
+    mode_written_at = cycle;
+  endfunction
+
+  // Branches of a thread in flight that have not completed
+  function automatic int unsigned unresolved_branches(int unsigned t);
+    int unsigned count;
+    seq_t seq;
+    count = 0;
+    seq = head_seq[t];
+    for (int n = 0; n < int'(live_count[t]); n++) begin
+      if (entries[t][seq].uop.branch && !entries[t][seq].killed && !entries[t][seq].completed)
+        count++;
+      seq++;
+    end
+    return count;
+  endfunction
+
   function automatic void cp_reset();
     for (int t = 0; t < NumThreads; t++) begin
       cp_holders[t].delete();
@@ -2008,8 +2063,16 @@ module ysmt_tlm
     int unsigned upper_own;
     int unsigned lower_all;
     int unsigned upper_all;
+    int unsigned limit_low;
+    int unsigned limit_high;
     byte state;
     r2 = cycle + 1;
+    limit_low = cp_limit(mode_static);
+    limit_high = limit_low;
+    if (cycle <= mode_written_at + ModeSettle) begin
+      if (cp_limit(mode_static_before) < limit_low) limit_low = cp_limit(mode_static_before);
+      if (cp_limit(mode_static_before) > limit_high) limit_high = cp_limit(mode_static_before);
+    end
     lower_own = 0;
     upper_own = 0;
     lower_all = 0;
@@ -2028,9 +2091,12 @@ module ysmt_tlm
         end
       end
     end
-    if (upper_own < MaxCheckpointsPerThread && upper_all < NumCheckpoints) state = CpHeld;
-    else if (lower_own >= MaxCheckpointsPerThread || lower_all >= NumCheckpoints) state = CpNone;
+    if (upper_own < limit_low && upper_all < NumCheckpoints) state = CpHeld;
+    else if (lower_own >= limit_high || lower_all >= NumCheckpoints) state = CpNone;
     else state = CpMaybe;
+    if (state == CpNone && limit_high < MaxCheckpointsPerThread && lower_own >= limit_high &&
+        lower_all < NumCheckpoints)
+      cover_static_cp_limit++;
     cp_state[t][seq] = state;
     cp_counts[state]++;
     if (state != CpNone) cp_holders[t].push_back('{seq: seq, state: state, released: -1});
@@ -2145,6 +2211,7 @@ module ysmt_tlm
   int unsigned                     kill_entries          [NumThreads] [KillSlots];
   seq_t                            kill_boundary         [NumThreads] [KillSlots];
   bit                              kill_mispredict       [NumThreads] [KillSlots];
+  byte                             kill_cp               [NumThreads] [KillSlots];
   int unsigned                     kill_regs             [NumThreads] [KillSlots] [2];
   int unsigned                     kill_step_regs        [NumThreads] [KillSlots] [MaxWalkSteps] [2];
   longint                          kill_other_walks      [NumThreads];
@@ -2190,6 +2257,9 @@ module ysmt_tlm
 
   function automatic void status_timing_reset();
     cp_reset();
+    mode_static = 0;
+    mode_static_before = 0;
+    mode_written_at = -(ModeSettle + 1);
     for (int i = 0; i < StatusRing; i++) begin
       status_primed[i] = 0;
       status_ring_cycle[i] = -1;
@@ -2497,11 +2567,32 @@ module ysmt_tlm
       kill_entries[t][k-resolved] = kill_entries[t][k];
       kill_boundary[t][k-resolved] = kill_boundary[t][k];
       kill_mispredict[t][k-resolved] = kill_mispredict[t][k];
+      kill_cp[t][k-resolved] = kill_cp[t][k];
       kill_regs[t][k-resolved] = kill_regs[t][k];
       kill_step_regs[t][k-resolved] = kill_step_regs[t][k];
     end
     kill_count[t] -= resolved;
     kill_other_walks[t] = 0;
+  endfunction
+
+  // A mispredict restores exactly when its branch holds a checkpoint under the checkpoint rule
+  function automatic void recovery_check(int unsigned t, bit restored);
+    seq_t branch;
+    branch = seq_t'(kill_boundary[t][0] - 1'b1);
+    if (restored) recovery_restores[t]++;
+    else recovery_walks[t]++;
+    if (kill_cp[t][0] == CpMaybe) return;
+    recovery_checked++;
+    if (restored && kill_cp[t][0] == CpNone)
+      status_count_differs($sformatf(
+          "cycle %0d: t%0d mispredict of seq %0d in %0d restored a checkpoint, but its thread held the limit of %0d or every checkpoint was held when it was renamed",
+          kill_flush[t][0] - 1, t, branch, kill_flush[t][0] - 1,
+          cp_limit(mode_static)));
+    if (!restored && kill_cp[t][0] == CpHeld)
+      status_count_differs($sformatf(
+          "cycle %0d: t%0d mispredict of seq %0d in %0d walked back, but the branch holds a checkpoint: its thread held fewer than %0d and a checkpoint was free when it was renamed",
+          kill_flush[t][0] - 1, t, branch, kill_flush[t][0] - 1,
+          cp_limit(mode_static)));
   endfunction
 
   // The killed entries of the flushes before left_at left rob_count in that cycle
@@ -2519,6 +2610,8 @@ module ysmt_tlm
       $display("WALKLOG t %0d first %0d last %0d left %0d resolved %0d entries %0d mispredict %0d all_first %0d",
                t, first_flush, kill_flush[t][resolved-1], left_at, resolved, entries,
                kill_mispredict[t][resolved-1], !kill_mispredict[t][0]);
+
+    if (resolved == 1 && kill_mispredict[t][0]) recovery_check(t, left_at == first_flush + 1);
 
     if (resolved == 1 && kill_mispredict[t][0] && left_at == first_flush + 1) begin
       // Restore, every destination leaves in F+2
@@ -2792,6 +2885,7 @@ module ysmt_tlm
     kill_entries[t][k] = entries;
     kill_boundary[t][k] = flush_i[t].boundary;
     kill_mispredict[t][k] = !flush_i[t].all;
+    kill_cp[t][k] = flush_i[t].all ? CpNone : cp_state[t][seq_t'(flush_i[t].boundary - 1'b1)];
     for (int c = 0; c < 2; c++) kill_regs[t][k][c] = 0;
     for (int step = 0; step < MaxWalkSteps; step++) begin
       kill_step_regs[t][k][step][0] = 0;
@@ -2917,6 +3011,13 @@ module ysmt_tlm
         status_moved_exact, status_moved_delay_max, status_paused_walks, cp_counts[CpHeld],
         cp_counts[CpNone], cp_counts[CpMaybe]);
     $display(
+        "TLM checkpoints: %0d mispredicts checked against the checkpoint rule, restores %0d %0d %0d %0d, walk-backs %0d %0d %0d %0d of threads 0 to 3, branches refused at the static limit of %0d: %0d",
+        recovery_checked, recovery_restores[0], recovery_restores[NumThreads > 1 ? 1 : 0],
+        recovery_restores[NumThreads > 2 ? 2 : 0], recovery_restores[NumThreads > 3 ? 3 : 0],
+        recovery_walks[0], recovery_walks[NumThreads > 1 ? 1 : 0],
+        recovery_walks[NumThreads > 2 ? 2 : 0], recovery_walks[NumThreads > 3 ? 3 : 0],
+        StaticCheckpoints, cover_static_cp_limit);
+    $display(
         "TLM walker cover: walk_moved %0d, walk_restore_pause %0d, walk_dropped_restore_pause %0d, walker_pick_cancelled %0d, walker_pick_cancelled_waiting %0d, truncated_row_taken %0d (most rows behind one truncation %0d)",
         status_moved_exact, cover_restore_pause, cover_dropped_restore_pause, cover_pick_cancelled,
         cover_pick_cancelled_waiting,
@@ -3008,6 +3109,12 @@ module ysmt_tlm
     cover_truncated_row_taken = 0;
     truncated_rows_max = 0;
     for (int c = 0; c < 3; c++) cp_counts[c] = 0;
+    cover_static_cp_limit = 0;
+    recovery_checked = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      recovery_restores[t] = 0;
+      recovery_walks[t] = 0;
+    end
     store_flush_gap_min = 1 << 30;
     cover_store_flush_next = 0;
     cover_store_flush_before_retire = 0;
@@ -3041,6 +3148,7 @@ module ysmt_tlm
       drained_o = '0;
     end else begin
       cycles_since_reset++;
+      take_apb();
       for (int t = 0; t < NumThreads; t++) begin
         if (!div_idle_i[t]) last_div_busy[t] = cycle;
         if (irq_i[t]) irq_seen[t] = 1;
@@ -3091,7 +3199,8 @@ module ysmt_tlm
       if (position == list.len() || list[position] == ",") begin
         if (!(name inside {"walk_moved", "walk_restore_pause", "walk_dropped_restore_pause",
                            "walker_pick_cancelled", "walker_pick_cancelled_waiting", "store_flush_next",
-                           "store_flush_before_retire", "truncated_row_taken"}))
+                           "store_flush_before_retire", "truncated_row_taken",
+                           "static_checkpoint_limit"}))
           fail($sformatf("unknown cover point %s", name));
         name = "";
       end else begin
@@ -3106,6 +3215,7 @@ module ysmt_tlm
     require_cover(list, "store_flush_next", cover_store_flush_next);
     require_cover(list, "truncated_row_taken", cover_truncated_row_taken);
     require_cover(list, "store_flush_before_retire", cover_store_flush_before_retire);
+    require_cover(list, "static_checkpoint_limit", cover_static_cp_limit);
   endfunction
 
   // Print the load dependence of the retired stream and check its floor

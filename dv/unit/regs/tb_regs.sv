@@ -22,6 +22,8 @@ module tb_regs;
   localparam logic [11:0] ThreadReplayed = 12'h18;
   localparam logic [31:0] IdValue = 32'h5953_4D54;
   localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam int unsigned ApbWaitLimit = 4;
+  localparam int unsigned LongReset = 5;
 
   logic clk;
   logic rst_n;
@@ -170,7 +172,28 @@ module tb_regs;
     end
   end
 
-  // One APB transfer, setup then access, sampled in the access phase
+  // Stay in the access phase until pready is high, sampling just after each falling edge
+  // Wait states are counted from reset, and more than ApbWaitLimit of them fail the test.
+  int unsigned access_waits;
+
+  task automatic access_phase();
+    int unsigned waits;
+    waits = 0;
+    access_waits = 0;
+    #1;
+    while (!apb_pready) begin
+      if (rst_n) waits++;
+      access_waits++;
+      if (waits > ApbWaitLimit) begin
+        check(1'b0, $sformatf("pready low for %0d cycles of an access phase after reset", waits));
+        break;
+      end
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  // One APB transfer, setup then access, sampled in the last cycle of the access phase
   task automatic apb(logic write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                      output logic error);
     @(negedge clk);
@@ -181,8 +204,7 @@ module tb_regs;
     apb_pwdata = wdata;
     @(negedge clk);
     apb_penable = 1'b1;
-    #1;
-    check(apb_pready, "pready high");
+    access_phase();
     rdata = apb_prdata;
     error = apb_pslverr;
     @(negedge clk);
@@ -190,6 +212,13 @@ module tb_regs;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
   endtask
+
+  // Slave rules of every cycle: pready low while rst_ni is low, pslverr low while pready is low
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n) check(apb_pready === 1'b0, "pready low while rst_ni is low");
+    check(!(apb_pslverr !== 1'b0 && apb_pready !== 1'b1), "pslverr low while pready is low");
+  end
 
   task automatic write_expect(logic [11:0] addr, logic [31:0] wdata, logic expect_error);
     logic [31:0] rdata;
@@ -343,7 +372,7 @@ module tb_regs;
       apb_pwdata = {28'd0, bits};
       @(negedge clk);
       apb_penable = 1'b1;
-      #1;
+      access_phase();
       check(!apb_pslverr, "control write accepted");
       for (int other = 0; other < NumThreads; other++) begin
         check({thread_ctrl[other].park, thread_ctrl[other].wake, thread_ctrl[other].kill,
@@ -404,7 +433,7 @@ module tb_regs;
       apb_paddr = thread_addr(thread, round % 2 == 0 ? ThreadRetired : ThreadIssued);
       @(negedge clk);
       apb_penable = 1'b1;
-      #1;
+      access_phase();
       expected = round % 2 == 0 ? model_retired[thread] : model_issued[thread];
       check(!apb_pslverr && apb_prdata == expected, $sformatf(
             "counter read of thread %0d gave %0d, not %0d", thread, apb_prdata, expected));
@@ -422,6 +451,48 @@ module tb_regs;
     @(negedge clk);
     check(retired_count == '0 && issued_count == '0, "counters cleared by reset");
     end_test("counters");
+  endtask
+
+  // Write MODE with 1 across a reset of five cycles, the setup phase in reset cycle N
+  // Nothing completes while rst_ni is low. The access completes in the second cycle after
+  // reset, after one wait state in the first, and MODE then reads 1 when it completed
+  // without an error.
+  task automatic write_across_reset(string name, int unsigned setup_cycle);
+    logic error;
+    int unsigned after;
+    begin_test(name);
+    rst_n = 1'b0;
+    @(negedge clk);
+    repeat (setup_cycle - 1) @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = AddrMode;
+    apb_pwdata = 32'h1;
+    for (int reset_cycle = setup_cycle; reset_cycle < LongReset; reset_cycle++) begin
+      @(negedge clk);
+      apb_penable = 1'b1;
+      #1;
+      check(!apb_pready && !apb_pslverr, $sformatf(
+            "pready %b pslverr %b in reset cycle %0d, an access phase from cycle %0d",
+            apb_pready, apb_pslverr, reset_cycle + 1, setup_cycle + 1));
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_penable = 1'b1;
+    access_phase();
+    after = access_waits + 1;
+    error = apb_pslverr;
+    check(after == 2, $sformatf("write completed in cycle %0d after reset, expected 2", after));
+    check(!error, "write after reset accepted");
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    check(mode_static == !error, $sformatf("static mode output %b after a write answered with error %b",
+                                          mode_static, error));
+    read_expect(AddrMode, {31'd0, !error}, 1'b0);
+    end_test(name);
   endtask
 
   initial begin
@@ -446,6 +517,8 @@ module tb_regs;
     test_control();
     test_state();
     test_counters();
+    write_across_reset("write_in_reset", 1);
+    write_across_reset("write_at_reset_end", LongReset);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

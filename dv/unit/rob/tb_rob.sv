@@ -405,6 +405,15 @@ module tb_rob;
     return held;
   endfunction
 
+  // Checkpoints a thread may hold: eight, and in static mode the checkpoints divided among the
+  // threads, at most eight
+  function automatic int cp_limit();
+    int limit;
+    limit = MaxCheckpointsPerThread;
+    if (static_mode && NumCheckpoints / NumThreads < limit) limit = NumCheckpoints / NumThreads;
+    return limit;
+  endfunction
+
   function automatic logic thread_empty(thread_t thread);
     return queue[thread].size() == 0 && to_walk[thread].size() == 0 &&
         !(r2_valid && r2_thread == thread);
@@ -1047,7 +1056,7 @@ module tb_rob;
                 mix.cp_pct
             ) && cp_held(
                 thread, slot
-            ) < MaxCheckpointsPerThread) begin
+            ) < cp_limit()) begin
           for (int cp = 0; cp < NumCheckpoints; cp++) begin
             logic taken;
             taken = cp_active[cp];
