@@ -610,6 +610,16 @@ module ysmt_tb_top;
              restores, walks);
   endtask
 
+  // Name the threads of a mask, for example "1 2 3"
+  function automatic string thread_names(logic [NumThreads-1:0] mask);
+    string names;
+    names = "";
+    for (int t = 0; t < NumThreads; t++) begin
+      if (mask[t]) names = {names, names == "" ? "" : " ", $sformatf("%0d", t)};
+    end
+    return names;
+  endfunction
+
   // Run the measured thread while the other threads hold their branches, then reset and run it
   // again while they are held back, and compare the two windows
   task automatic isolation_phases();
@@ -622,7 +632,7 @@ module ysmt_tb_top;
     isolation_window(1, retired[0], mispredicts[0], restores[0], walks[0]);
 
     // Reset with the other threads held, and turn static mode on again
-    $display("[%0d] %s: reset, threads %b held", cycle, test_name, iso_others);
+    $display("[%0d] %s: reset, threads %s held", cycle, test_name, thread_names(iso_others));
     #(ClockPeriod / 4);
     rst_n = 1'b0;
     stop = stop | iso_others;
@@ -633,11 +643,12 @@ module ysmt_tb_top;
       if (error) tb_fail("MODE write answered with an error");
     end
     isolation_window(2, retired[1], mispredicts[1], restores[1], walks[1]);
-    $display("[%0d] %s: releasing threads %b", cycle, test_name, iso_others);
+    $display("[%0d] %s: releasing threads %s", cycle, test_name, thread_names(iso_others));
     stop = stop & ~iso_others;
 
-    $display("MEASURE checkpoint isolation: thread %0d retired %0d micro-ops in %0d cycles with %0d mispredicts, %0d restores and %0d walk-backs while threads %b held %0d branches each, and %0d with %0d mispredicts, %0d restores and %0d walk-backs while they held none",
-             iso_thread, retired[0], iso_window, mispredicts[0], restores[0], walks[0], iso_others,
+    $display("MEASURE checkpoint isolation: thread %0d retired %0d micro-ops in %0d cycles with %0d mispredicts, %0d restores and %0d walk-backs while threads %s held %0d branches each, and %0d with %0d mispredicts, %0d restores and %0d walk-backs while they held none",
+             iso_thread, retired[0], iso_window, mispredicts[0], restores[0], walks[0],
+             thread_names(iso_others),
              iso_branches, retired[1], mispredicts[1], restores[1], walks[1]);
     if (retired[0] != retired[1])
       tb_fail($sformatf("thread %0d retired %0d micro-ops while the other threads held their checkpoints and %0d while they held none",
