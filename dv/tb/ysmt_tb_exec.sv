@@ -482,7 +482,8 @@ module ysmt_tb_exec
           end
 
           // Hold back the completion of a conditional branch of a listed thread
-          if (port == int'(PortAluBr) && uop.insn[6:0] == OpBranch && late_branch_mask[uop.thread]) begin
+          if (port == int'(PortAluBr) && uop.insn[6:0] == OpBranch &&
+              late_branch_mask[uop.thread]) begin
             late_cpls.push_back('{cpl: cpl, due: exec_cycle + longint'(late_branch_delay) - 1});
             cpl = '0;
           end

@@ -2575,7 +2575,7 @@ module ysmt_tlm
     kill_other_walks[t] = 0;
   endfunction
 
-  // A mispredict restores exactly when its branch holds a checkpoint under the checkpoint rule
+  // Check that a mispredict restores exactly when its branch holds a checkpoint by the rule
   function automatic void recovery_check(int unsigned t, bit restored);
     seq_t branch;
     branch = seq_t'(kill_boundary[t][0] - 1'b1);

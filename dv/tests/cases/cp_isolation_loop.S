@@ -24,8 +24,8 @@
 
   li s0, LOOP_COUNT
 
-  // Place the loop at offset 0x400, so that its branches have fixed pcs: the loop
-  // head at 0x400 and the six branches at 0x414 + 28k
+  // Place the loop at offset 0x400, so that its head and its six branches
+  // (0x414 + 28k) have fixed pcs
   .balign 0x400
 2:
   BLOCK
