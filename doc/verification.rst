@@ -26,6 +26,8 @@ Block                   Role
 ``ysmt_tlm``            Transaction-level reference model of the engine
 ``ysmt_tb_cover``       Cover points of the test plan, from the ports and a few internal
                         signals of dispatch, recovery and the issue queues
+``ysmt_tb_ctrl``        Events of a ``THREAD_CTRL`` write and the walk-back of a full
+                        reorder buffer
 ======================  ==================================================================
 
 The top level drives the clock (320 MHz) and the reset, performs an APB read of
@@ -351,6 +353,21 @@ instead, and a program fails to build when its reference retires more than
    ``+irq_thread=T``         Thread that receives the interrupt (0)
    ``+irq_at=N``             Raise ``irq_i`` in cycle N and lower it at the
                              interrupt slot
+   ``+ctrl_at=N``            Set the start pc of the control thread and write
+                             ``+ctrl_value`` to its ``THREAD_CTRL`` in cycle N, then
+                             check the events and the state it ends in (see
+                             "Multi-thread tests")
+   ``+ctrl_value=HEX``       Value of that write
+   ``+ctrl_end=STATE``       State expected after it (``running`` or ``parked``). The
+                             test fails unless the bits, applied to the state read
+                             before the write, give the same state
+   ``+ctrl_wake_after=N``    Wake a thread that the write parked N cycles after the
+                             state is read (300)
+   ``+park_mask=HEX``        Park these threads over APB right after reset
+   ``+full_window=KIND``     Raise the interrupt (``irq``) or write a kill (``kill``)
+                             of thread ``+full_window_thread`` (0) once its
+                             ``rob_count`` reads 256, then check the full flush and
+                             its walk-back
    ``+rename_window=N``      Measure micro-ops renamed per cycle over N cycles from
                              ``+rename_from`` (1000) against ``+rename_target`` (3.5)
    ``+fair_window=N``        Measure each thread's retired count over N cycles from
@@ -456,6 +473,10 @@ are on and every test ends with the drain check.
    ``store_stream_credits``            More consecutive stores than the store queue holds
    ``replay_shadow_mispredict``        Load replay shadows that span a mispredict of the same thread
    ``wfi_park_wake``                   WFI parks the thread, the testbench wakes it over APB
+   ``full_window_interrupt``           Thread 0 holds all 256 reorder buffer entries behind a divide of
+                                       360 cycles, and its interrupt is raised. ``SHARE(0,0)`` has a cap of
+                                       256 and threads 1 to 3 are parked
+   ``full_window_kill``                The same with a kill written to ``THREAD_CTRL(0)``
    ``reset_mid_traffic``               Reset in mid-traffic, restart from the start pc, APB access
                                        in the first cycle after reset
    ``reset_mid_mispredicts``           Reset in mid-traffic during mispredicts and misses
@@ -521,6 +542,15 @@ always hit, because load misses and bank conflicts need the replay unit.
                                        zero, it runs again from its start pc, and the others still match
    ``mt_irq_one_thread``               An interrupt of thread 2 while the others run
    ``mt_irq_parked``                   An interrupt wakes a thread parked over APB
+   ``ctrl_kill_start_stopped``         Kill and start (0xC) written together to thread 3, stopped by an
+                                       earlier kill. The kill is taken again, then the thread resumes
+   ``ctrl_start_park_stopped``         Start and park (0x9) to the stopped thread, which resumes, ends
+                                       parked and runs from its start pc once woken
+   ``ctrl_start_park_wake_stopped``    Start, park and wake (0xB) to the stopped thread, which ends
+                                       running
+   ``ctrl_kill_start_park_running``    Kill, start and park (0xD) to the running thread, which is
+                                       stopped, resumed and ends parked
+   ``ctrl_all_bits_running``           All four bits (0xF) to the running thread, which ends running
    ``mt_rename_bandwidth``             Rename bandwidth target, see below
    ``mt_fairness_identical``           Fairness target for identical threads, see below
    ==================================  =====================================================================
@@ -532,6 +562,40 @@ retires from the trap vector next, and that it later retires the interrupted pc
 again, which the handler of ``mt_irq`` returns to. A killed thread is not
 compared after the kill, and a started thread runs its program again from
 memory that its first run has changed, so only the reference model checks it.
+
+The ``ctrl_`` tests write several bits of ``THREAD_CTRL(3)`` in one access
+while threads 0 to 2 run random programs. Thread 3 runs ``ctrl_restart``, which
+sets every register and memory word that it reads, so a started thread is
+compared with its reference log again from the first entry. The test reads
+``THREAD_STATE(3)`` before the write and, 16 cycles after the resume, again. It
+compares the second read and ``status_o[3].state`` with the state that the bits
+give in the order kill, start, park, wake. A thread that ends parked is woken
+300 cycles later. ``ysmt_tb_ctrl`` checks these events at the ports:
+
+* A kill broadcasts its flush with ``all`` set and ``RedirectStop`` five cycles
+  after the APB access phase, that is W+4 with W the cycle after the access
+  phase, in which the write takes effect.
+* ``RedirectResume`` comes exactly once, with the start pc, and after the stop
+  flush when the write kills. No other flush of the thread comes between the
+  write and the resume, apart from the flushes of a running thread before its
+  stop flush.
+* The thread takes nothing while it is stopped, and nothing from its resume
+  until it is woken when the write parks it.
+* The first retire slot of the thread after the resume has the start pc.
+
+The full-window tests park threads 1 to 3 and raise the ROB cap of thread 0 to
+256, so that ``full_window`` can hold every entry: a divide at a sequence
+number that is a multiple of four, whose completion comes 360 cycles after it
+is presented (``+div_latency``), and 255 nops behind it. Once ``rob_count``
+reads 256, the interrupt is raised or the kill is written. ``ysmt_tb_ctrl``
+then checks the flush (``all`` set, the divide's sequence number as boundary,
+the redirect kind, and the interrupt slot in F), one walk-back step of the
+thread on ``walk_o`` of the recovery unit in every cycle from F+2 to F+65 with
+the divide as the only valid slot, in the last step, no micro-op taken until
+F+65, and ``rob_count`` at 256 up to F+64 and at zero in F+65, as the status
+timing gives for K of 256 and D of zero. The steps are read through a
+hierarchical reference, so the check fails in a gate-level build. The
+reference model checks every status count on the way.
 
 The rename bandwidth test runs ``mt_bandwidth`` on four threads with full
 front-end groups. Its loop holds independent micro-ops, half ALU, a quarter
@@ -2221,6 +2285,13 @@ beside the failure of its test.
                                              with every thread parked and drained, with every pool
                                              covering its minimums in every cycle from the
                                              ``MODE`` write on
+   ``resume_after_stop``                     A ``RedirectResume`` of a thread within 32 cycles
+                                             of its stop flush
+   ``resume_parked``                         A thread parked after its ``RedirectResume`` without
+                                             having taken a micro-op since
+   ``full_window_interrupt``,                A full flush with ``RedirectTrap`` or
+   ``full_window_kill``                      ``RedirectStop`` of a thread whose ``rob_count``
+                                             reads 256
    ========================================  ====================================================
 
 Coverage figures

@@ -42,6 +42,7 @@ module ysmt_tb_compare
   int unsigned position_q[NumThreads];
   logic [NumThreads-1:0] failed_q;
   logic [NumThreads-1:0] unchecked;
+  logic [NumThreads-1:0] restart;
   int unsigned error_count_q;
   int unsigned log_errors;
   longint unsigned cycle_q;
@@ -53,6 +54,7 @@ module ysmt_tb_compare
     log_errors = 0;
     error_count_q = 0;
     unchecked = '0;
+    restart = '0;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       active[thread] = $value$plusargs($sformatf("program%0d=%%s", thread), stem);
       if (active[thread]) read_log(thread, {stem, ".commit"});
@@ -66,6 +68,14 @@ module ysmt_tb_compare
                cycle_q, thread, position_q[thread], expected[thread].size());
     end
     unchecked[thread] = 1'b1;
+  endfunction
+
+  // Compare a started thread again from its first reference entry
+  // The request is taken at the next clock edge, before the retire slots of that cycle.
+  function automatic void restart_checking(int unsigned thread);
+    $display("[compare] cycle %0d: thread %0d compared again from its first reference entry",
+             cycle_q, thread);
+    restart[thread] = 1'b1;
   endfunction
 
   task automatic read_log(int unsigned thread, string path);
@@ -207,6 +217,7 @@ module ysmt_tb_compare
         position_q[thread] <= 0;
         history[thread].delete();
         unchecked[thread] = 1'b0;
+        restart[thread] = 1'b0;
       end
       failed_q <= '0;
       cycle_q  <= 0;
@@ -219,6 +230,15 @@ module ysmt_tb_compare
       end
       failed = failed_q;
       errors = error_count_q;
+
+      // Start the comparison of a started thread again
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (!restart[thread]) continue;
+        position[thread] = 0;
+        history[thread].delete();
+        unchecked[thread] = 1'b0;
+        restart[thread] = 1'b0;
+      end
 
       for (int unsigned slot = 0; slot < NumRetireSlots; slot++) begin
         retire_t retired;
@@ -303,7 +323,8 @@ module ysmt_tb_compare
     error_count_o = error_count_q + log_errors;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       done_o[thread] = active[thread] && !failed_q[thread] && expected[thread].size() > 0 &&
-          (position_q[thread] == expected[thread].size() || unchecked[thread]);
+          (position_q[thread] == expected[thread].size() || unchecked[thread]) &&
+          !restart[thread];
     end
   end
 

@@ -306,6 +306,56 @@ module ysmt_tb_cover
   static_drained_switch: cover property (@(posedge clk_i) disable iff (!rst_ni)
       ysmt_tb_top.drained_switches > $past(ysmt_tb_top.drained_switches));
 
+  // Thread control written in one access, and the flush of a full window
+  localparam int unsigned ResumeWindow = 32;
+
+  logic [NumThreads-1:0][$clog2(ResumeWindow+1)-1:0] since_stop_q;
+  logic [NumThreads-1:0] stop_recent;
+  logic [NumThreads-1:0] resumed_idle_q;
+  logic [NumThreads-1:0] stop_resumed;
+  logic [NumThreads-1:0] resumed_parked;
+  logic [NumThreads-1:0] full_window_trap;
+  logic [NumThreads-1:0] full_window_stop;
+
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      stop_recent[thread] = 32'(since_stop_q[thread]) < ResumeWindow;
+      stop_resumed[thread] = redirect_i[thread].valid &&
+          redirect_i[thread].kind == RedirectResume && stop_recent[thread];
+      resumed_parked[thread] = resumed_idle_q[thread] && status_i[thread].state == ThreadParked;
+      full_window_trap[thread] = flush_all[thread] && redirect_i[thread].kind == RedirectTrap &&
+          32'(status_i[thread].rob_count) == RobEntries;
+      full_window_stop[thread] = flush_all[thread] && redirect_i[thread].kind == RedirectStop &&
+          32'(status_i[thread].rob_count) == RobEntries;
+    end
+  end
+
+  // Count the cycles since each thread's stop, and see whether a resumed thread took anything
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int thread = 0; thread < NumThreads; thread++) since_stop_q[thread] <= ResumeWindow;
+      resumed_idle_q <= '0;
+    end else begin
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (flush_all[thread] && redirect_i[thread].kind == RedirectStop) begin
+          since_stop_q[thread] <= '0;
+        end else if (stop_recent[thread]) begin
+          since_stop_q[thread] <= since_stop_q[thread] + 1'b1;
+        end
+        if (redirect_i[thread].valid && redirect_i[thread].kind == RedirectResume) begin
+          resumed_idle_q[thread] <= 1'b1;
+        end else if (ysmt_tb_top.fe_accept[thread] != '0 || flush_i[thread].valid) begin
+          resumed_idle_q[thread] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  resume_after_stop: cover property (@(posedge clk_i) disable iff (!rst_ni) |stop_resumed);
+  resume_parked: cover property (@(posedge clk_i) disable iff (!rst_ni) |resumed_parked);
+  full_window_interrupt: cover property (@(posedge clk_i) disable iff (!rst_ni) |full_window_trap);
+  full_window_kill: cover property (@(posedge clk_i) disable iff (!rst_ni) |full_window_stop);
+
   function automatic logic redirect_kind_seen(redirect_kind_e kind);
     logic seen;
     seen = 1'b0;

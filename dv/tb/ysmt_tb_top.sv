@@ -89,6 +89,7 @@ module ysmt_tb_top;
   int unsigned                                    measure_errors;
   logic           [    NumThreads-1:0]            drained;
   int unsigned                                    share_errors;
+  int unsigned                                    ctrl_errors;
 
   // Test settings
   string                                          test_name;
@@ -318,6 +319,21 @@ module ysmt_tb_top;
       .apb_prdata_i (apb_prdata),
       .apb_pslverr_i(apb_pslverr),
       .error_count_o(share_errors)
+  );
+
+  // Thread control order and full-window checks
+  ysmt_tb_ctrl u_ctrl (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cycle_i      (cycle),
+      .fe_accept_i  (fe_accept),
+      .redirect_i   (redirect),
+      .issue_i      (issue),
+      .cpl_i        (cpl),
+      .flush_i      (flush),
+      .retire_i     (retire),
+      .status_i     (status),
+      .error_count_o(ctrl_errors)
   );
 
   // Cover points
@@ -768,6 +784,202 @@ module ysmt_tb_top;
                         reg_write_names.size() - reg_write_next, reg_write_names.size()));
   endfunction
 
+  // Several THREAD_CTRL bits in one write, and the flush of a full reorder buffer
+  localparam longint CtrlSettleCycles = 16;
+  localparam int unsigned CtrlWakeAfterDefault = 300;
+
+  typedef enum int unsigned {
+    CtrlWaiting,
+    CtrlWritten,
+    CtrlParked,
+    CtrlDone
+  } ctrl_step_e;
+
+  longint                                         ctrl_at;
+  logic           [              31:0]            ctrl_value;
+  string                                          ctrl_end;
+  int unsigned                                    ctrl_wake_after;
+  ctrl_step_e                                     ctrl_step;
+  thread_state_e                                  ctrl_expected;
+  longint                                         ctrl_deadline;
+  longint                                         ctrl_wake_at;
+  bit                                             ctrl_restarted;
+  logic           [    NumThreads-1:0]            park_mask;
+  bit                                             park_mask_done;
+  string                                          full_window;
+  int                                             full_window_thread;
+  bit                                             full_window_armed;
+
+  initial begin
+    if (!$value$plusargs("ctrl_at=%d", ctrl_at)) ctrl_at = 0;
+    if (!$value$plusargs("ctrl_value=%h", ctrl_value)) ctrl_value = '0;
+    if (!$value$plusargs("ctrl_end=%s", ctrl_end)) ctrl_end = "";
+    if (!$value$plusargs("ctrl_wake_after=%d", ctrl_wake_after))
+      ctrl_wake_after = CtrlWakeAfterDefault;
+    if (!$value$plusargs("park_mask=%h", park_mask)) park_mask = '0;
+    if (!$value$plusargs("full_window=%s", full_window)) full_window = "";
+    if (!$value$plusargs("full_window_thread=%d", full_window_thread)) full_window_thread = 0;
+    ctrl_step = CtrlWaiting;
+    ctrl_restarted = 0;
+    park_mask_done = 0;
+    full_window_armed = 0;
+  end
+
+  function automatic bit ctrl_pending();
+    return (ctrl_at != 0 && ctrl_step != CtrlDone) || (full_window_armed && !u_ctrl.window_done);
+  endfunction
+
+  function automatic string state_name(logic [1:0] state);
+    case (state)
+      ThreadRunning: return "running";
+      ThreadParked:  return "parked";
+      ThreadStopped: return "stopped";
+      default:       return $sformatf("state %0d", state);
+    endcase
+  endfunction
+
+  // Apply the bits in the order kill, start, park, wake to the state before the write
+  function automatic thread_state_e ctrl_outcome(thread_state_e previous, logic [3:0] value);
+    thread_state_e state;
+    state = previous;
+    if (value[2]) state = ThreadStopped;
+    if (value[3] && state == ThreadStopped) state = ThreadRunning;
+    if (value[0] && state == ThreadRunning) state = ThreadParked;
+    if (value[1] && state == ThreadParked) state = ThreadRunning;
+    return state;
+  endfunction
+
+  task automatic read_thread_state(int thread, output logic [1:0] state);
+    logic [31:0] rdata;
+    logic error;
+    apb_access(1'b0, AddrThreadBase + 12'(ThreadStride * thread) + OffsetState, '0, rdata, error);
+    if (error) tb_fail($sformatf("THREAD_STATE(%0d) read answered with an error", thread));
+    state = rdata[1:0];
+  endtask
+
+  // Write +ctrl_value to THREAD_CTRL of the control thread, then read the state it ends in
+  task automatic ctrl_order_schedule();
+    int t;
+    logic [1:0] state;
+    xlen_t start_pc;
+    t = control_thread;
+    start_pc = RegionBase + RegionSize * xlen_t'(t);
+    if (ctrl_at == 0 || ctrl_step == CtrlDone) return;
+
+    // Start the comparison again once the thread is resumed
+    if (ctrl_step != CtrlWaiting && !ctrl_restarted && u_ctrl.order_resume_cycle >= 0 &&
+        ctrl_expected != ThreadStopped) begin
+      u_compare.restart_checking(t);
+      ctrl_restarted = 1;
+    end
+
+    case (ctrl_step)
+      CtrlWaiting: begin
+        if (cycle < ctrl_at) return;
+        read_thread_state(t, state);
+        $display("[%0d] %s: THREAD_STATE(%0d) reads %s before the write", cycle, test_name, t,
+                 state_name(state));
+        if (state == ThreadStopped && !thread_empty(t))
+          tb_fail($sformatf("thread %0d is stopped but still holds micro-ops", t));
+        ctrl_expected = ctrl_outcome(thread_state_e'(state), ctrl_value[3:0]);
+        if (ctrl_end != state_name(ctrl_expected))
+          tb_fail($sformatf("+ctrl_end=%s, but writing %h to a %s thread leaves it %s", ctrl_end,
+                            ctrl_value, state_name(state), state_name(ctrl_expected)));
+        control_write(t, OffsetStartLo, start_pc[31:0], "setting the start pc of");
+        control_write(t, OffsetStartHi, start_pc[63:32], "setting the start pc of");
+        if (ctrl_value[2] && state != ThreadStopped) u_compare.stop_checking(t);
+        control_write(t, OffsetCtrl, ctrl_value, $sformatf("writing %h to THREAD_CTRL of",
+                                                           ctrl_value));
+        u_ctrl.arm_order(t, ctrl_value[3:0], cycle - 1, start_pc, thread_state_e'(state),
+                         ctrl_expected == ThreadParked);
+        ctrl_deadline = cycle + ControlDeadline;
+        ctrl_step = CtrlWritten;
+      end
+
+      // Read the state once the resume has settled, or at the deadline
+      CtrlWritten: begin
+        if (!(ctrl_value[3] && u_ctrl.order_resume_cycle >= 0 &&
+              cycle >= u_ctrl.order_resume_cycle + CtrlSettleCycles) &&
+            !(!ctrl_value[3] && u_ctrl.order_stop_cycle >= 0 &&
+              cycle >= u_ctrl.order_stop_cycle + CtrlSettleCycles) &&
+            cycle < ctrl_deadline)
+          return;
+        if (ctrl_value[3] && u_ctrl.order_resume_cycle < 0)
+          tb_fail($sformatf("no RedirectResume of thread %0d within %0d cycles of the write", t,
+                            ControlDeadline));
+        read_thread_state(t, state);
+        $display("[%0d] %s: THREAD_STATE(%0d) reads %s after the write, expected %s", cycle,
+                 test_name, t, state_name(state), state_name(ctrl_expected));
+        if (state != ctrl_expected)
+          tb_fail($sformatf("THREAD_STATE(%0d) reads %s after writing %h, expected %s", t,
+                            state_name(state), ctrl_value, state_name(ctrl_expected)));
+        if (status[t].state != ctrl_expected)
+          tb_fail($sformatf("status_o[%0d].state is %s after writing %h, expected %s", t,
+                            state_name(status[t].state), ctrl_value, state_name(ctrl_expected)));
+        if (ctrl_expected == ThreadParked) begin
+          ctrl_wake_at = cycle + ctrl_wake_after;
+          ctrl_step = CtrlParked;
+        end else begin
+          ctrl_step = CtrlDone;
+        end
+      end
+
+      // Wake a thread that the write parked
+      CtrlParked: begin
+        if (cycle < ctrl_wake_at) return;
+        u_ctrl.release_park_hold();
+        control_write(t, OffsetCtrl, CtrlWake, "waking");
+        ctrl_step = CtrlDone;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Park the threads of +park_mask, then kill or interrupt a thread that holds every entry
+  task automatic full_window_schedule();
+    int t;
+    t = full_window_thread;
+    if (park_mask != '0 && !park_mask_done) begin
+      for (int p = 0; p < NumThreads; p++) begin
+        if (park_mask[p]) control_write(p, OffsetCtrl, CtrlPark, "parking");
+      end
+      park_mask_done = 1;
+    end
+    if (full_window == "" || full_window_armed) return;
+    if (status[t].rob_count != 9'(RobEntries)) return;
+    if (full_window == "irq") begin
+      if (irq_thread != t) tb_fail("+irq_thread must name the thread of +full_window");
+      $display("[%0d] %s: interrupt request to thread %0d with every entry held", cycle,
+               test_name, t);
+      irq_q[t] = 1'b1;
+      irq_at = cycle;
+      u_ctrl.arm_full_window(t, RedirectTrap);
+    end else if (full_window == "kill") begin
+      if (control_thread != t) tb_fail("+control_thread must name the thread of +full_window");
+      u_compare.stop_checking(t);
+      control_write(t, OffsetCtrl, CtrlKill, "killing with every entry held");
+      kill_check_until = cycle + ControlDeadline;
+      u_ctrl.arm_full_window(t, RedirectStop);
+    end else begin
+      tb_fail($sformatf("+full_window=%s is neither irq nor kill", full_window));
+    end
+    full_window_armed = 1;
+  endtask
+
+  // Report what the control write and the full window left undone
+  function automatic void ctrl_end_checks();
+    if (ctrl_at != 0 && ctrl_step != CtrlDone)
+      tb_fail($sformatf("the write of %h to THREAD_CTRL(%0d) was not followed to its end", ctrl_value,
+                        control_thread));
+    if (ctrl_at != 0 && ctrl_value[3] && ctrl_expected != ThreadStopped && !u_ctrl.order_retired_start)
+      tb_fail($sformatf("thread %0d never retired its start pc after the write", control_thread));
+    if (full_window != "" && !full_window_armed)
+      tb_fail($sformatf("thread %0d never held every reorder buffer entry", full_window_thread));
+    if (full_window_armed && !u_ctrl.window_done)
+      tb_fail($sformatf("the full-window flush of thread %0d was not followed to its end",
+                        full_window_thread));
+  endfunction
+
   // Share registers: SHARE(T,R) at 0x200 + 32T + 4R, minimum in [8:0], cap in [24:16]
   function automatic logic [11:0] share_address(int thread, int resource);
     return AddrShareBase + 12'(ThreadStride * thread) + 12'(4 * resource);
@@ -1128,16 +1340,17 @@ module ysmt_tb_top;
     u_share.report();
     replay_end_checks();
     check_control_end();
+    ctrl_end_checks();
     $display(
         "%s: %0d cycles, %0d retire slots, %0d TLM errors, %0d status count errors, %0d compare errors, %0d testbench errors, %0d measurement errors, %0d share errors",
         test_name, cycle, retired_slots, tlm_errors, tlm_status_errors, compare_errors, tb_errors,
         measure_errors, share_errors);
     pass = (reason == "") && tlm_errors == 0 && tlm_status_errors == 0 && compare_errors == 0 &&
-        tb_errors == 0 && measure_errors == 0 && share_errors == 0;
+        tb_errors == 0 && measure_errors == 0 && share_errors == 0 && ctrl_errors == 0;
 
     // Status count differences do not stop a test, so name them when nothing else failed
     if (reason == "" && !pass && tlm_errors == 0 && compare_errors == 0 && tb_errors == 0 &&
-        measure_errors == 0 && share_errors == 0)
+        measure_errors == 0 && share_errors == 0 && ctrl_errors == 0)
       reason = "status counts";
     if (pass) $display("PASS %s", test_name);
     else $display("FAIL %s%s", test_name, (reason == "") ? "" : {" (", reason, ")"});
@@ -1194,15 +1407,18 @@ module ysmt_tb_top;
 
     // Wait for every program to end
     while (active == '0 || (done & active) != active || (irq_taken && !irq_return_seen) ||
-           start_pending || (start_at != 0 && cycle <= start_at) || (irq_at != 0 && !irq_taken && cycle < irq_at + ControlDeadline)) begin
+           start_pending || (start_at != 0 && cycle <= start_at) || (irq_at != 0 && !irq_taken && cycle < irq_at + ControlDeadline) ||
+           ctrl_pending()) begin
       @(negedge clk);
       wake_parked_threads();
       control_threads();
       share_schedule();
       reg_write_schedule();
       drained_switch_schedule();
+      ctrl_order_schedule();
+      full_window_schedule();
       if (!keep_going && (tlm_errors != 0 || compare_errors != 0 || tb_errors != 0 ||
-                          share_errors != 0))
+                          share_errors != 0 || ctrl_errors != 0))
         end_test("errors");
     end
     $display("[%0d] %s: every program matched its reference, draining", cycle, test_name);
