@@ -366,8 +366,8 @@ instead, and a program fails to build when its reference retires more than
    ``+park_mask=HEX``        Park these threads over APB right after reset
    ``+full_window=KIND``     Raise the interrupt (``irq``) or write a kill (``kill``)
                              of thread ``+full_window_thread`` (0) once its
-                             ``rob_count`` reads 256, then check the full flush and
-                             its walk-back
+                             ``rob_count`` reads ``+full_window_entries`` (256), then
+                             check the full flush and its walk-back
    ``+rename_window=N``      Measure micro-ops renamed per cycle over N cycles from
                              ``+rename_from`` (1000) against ``+rename_target`` (3.5)
    ``+fair_window=N``        Measure each thread's retired count over N cycles from
@@ -477,6 +477,8 @@ are on and every test ends with the drain check.
                                        360 cycles, and its interrupt is raised. ``SHARE(0,0)`` has a cap of
                                        256 and threads 1 to 3 are parked
    ``full_window_kill``                The same with a kill written to ``THREAD_CTRL(0)``
+   ``full_window_252_interrupt``,      The same two with a ROB cap of 252, so the walk-back takes 63
+   ``full_window_252_kill``            steps and the thread holds one row less than the buffer
    ``reset_mid_traffic``               Reset in mid-traffic, restart from the start pc, APB access
                                        in the first cycle after reset
    ``reset_mid_mispredicts``           Reset in mid-traffic during mispredicts and misses
@@ -593,7 +595,8 @@ the redirect kind, and the interrupt slot in F), one walk-back step of the
 thread on ``walk_o`` of the recovery unit in every cycle from F+2 to F+65 with
 the divide as the only valid slot, in the last step, no micro-op taken until
 F+65, and ``rob_count`` at 256 up to F+64 and at zero in F+65, as the status
-timing gives for K of 256 and D of zero. The steps are read through a
+timing gives for K of 256 and D of zero. The ``_252`` tests check the same
+with 63 steps, up to F+64. The steps are read through a
 hierarchical reference, so the check fails in a gate-level build. The
 reference model checks every status count on the way.
 

@@ -808,6 +808,7 @@ module ysmt_tb_top;
   bit                                             park_mask_done;
   string                                          full_window;
   int                                             full_window_thread;
+  int unsigned                                    full_window_entries;
   bit                                             full_window_armed;
 
   initial begin
@@ -819,6 +820,8 @@ module ysmt_tb_top;
     if (!$value$plusargs("park_mask=%h", park_mask)) park_mask = '0;
     if (!$value$plusargs("full_window=%s", full_window)) full_window = "";
     if (!$value$plusargs("full_window_thread=%d", full_window_thread)) full_window_thread = 0;
+    if (!$value$plusargs("full_window_entries=%d", full_window_entries))
+      full_window_entries = RobEntries;
     ctrl_step = CtrlWaiting;
     ctrl_restarted = 0;
     park_mask_done = 0;
@@ -935,7 +938,7 @@ module ysmt_tb_top;
     endcase
   endtask
 
-  // Park the threads of +park_mask, then kill or interrupt a thread that holds every entry
+  // Park the threads of +park_mask, then kill or interrupt a thread that holds +full_window_entries
   task automatic full_window_schedule();
     int t;
     t = full_window_thread;
@@ -946,20 +949,21 @@ module ysmt_tb_top;
       park_mask_done = 1;
     end
     if (full_window == "" || full_window_armed) return;
-    if (status[t].rob_count != 9'(RobEntries)) return;
+    if (32'(status[t].rob_count) != full_window_entries) return;
     if (full_window == "irq") begin
       if (irq_thread != t) tb_fail("+irq_thread must name the thread of +full_window");
-      $display("[%0d] %s: interrupt request to thread %0d with every entry held", cycle,
-               test_name, t);
+      $display("[%0d] %s: interrupt request to thread %0d with %0d entries held", cycle,
+               test_name, t, full_window_entries);
       irq_q[t] = 1'b1;
       irq_at = cycle;
-      u_ctrl.arm_full_window(t, RedirectTrap);
+      u_ctrl.arm_full_window(t, RedirectTrap, full_window_entries);
     end else if (full_window == "kill") begin
       if (control_thread != t) tb_fail("+control_thread must name the thread of +full_window");
       u_compare.stop_checking(t);
-      control_write(t, OffsetCtrl, CtrlKill, "killing with every entry held");
+      control_write(t, OffsetCtrl, CtrlKill, $sformatf("killing with %0d entries held",
+                                                       full_window_entries));
       kill_check_until = cycle + ControlDeadline;
-      u_ctrl.arm_full_window(t, RedirectStop);
+      u_ctrl.arm_full_window(t, RedirectStop, full_window_entries);
     end else begin
       tb_fail($sformatf("+full_window=%s is neither irq nor kill", full_window));
     end
@@ -968,13 +972,16 @@ module ysmt_tb_top;
 
   // Report what the control write and the full window left undone
   function automatic void ctrl_end_checks();
+    if (ctrl_at != 0 || full_window != "")
+      $display("%s: %0d thread control check errors", test_name, ctrl_errors);
     if (ctrl_at != 0 && ctrl_step != CtrlDone)
       tb_fail($sformatf("the write of %h to THREAD_CTRL(%0d) was not followed to its end", ctrl_value,
                         control_thread));
     if (ctrl_at != 0 && ctrl_value[3] && ctrl_expected != ThreadStopped && !u_ctrl.order_retired_start)
       tb_fail($sformatf("thread %0d never retired its start pc after the write", control_thread));
     if (full_window != "" && !full_window_armed)
-      tb_fail($sformatf("thread %0d never held every reorder buffer entry", full_window_thread));
+      tb_fail($sformatf("thread %0d never held %0d reorder buffer entries", full_window_thread,
+                        full_window_entries));
     if (full_window_armed && !u_ctrl.window_done)
       tb_fail($sformatf("the full-window flush of thread %0d was not followed to its end",
                         full_window_thread));

@@ -4,8 +4,8 @@
 
   TEST_BEGIN
 
-  // Every value the loop reads is set again from the start pc, so a
-  // restarted run retires the same values as the reference
+  // Set every value that the loop reads, so that a run started again from
+  // the start pc retires the values of the reference
   la s0, scratch
   li s1, 0x9e3779b97f4a7c15
   li s2, 1
