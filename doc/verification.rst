@@ -588,17 +588,18 @@ give in the order kill, start, park, wake. A thread that ends parked is woken
 The full-window tests park threads 1 to 3 and raise the ROB cap of thread 0 to
 256, so that ``full_window`` can hold every entry: a divide at a sequence
 number that is a multiple of four, whose completion comes 360 cycles after it
-is presented (``+div_latency``), and 255 nops behind it. Once ``rob_count``
-reads 256, the interrupt is raised or the kill is written. ``ysmt_tb_ctrl``
+is presented (``+div_latency``), and nops behind it. Once ``rob_count`` reads
+256, the interrupt is raised or the kill is written. ``ysmt_tb_ctrl``
 then checks the flush (``all`` set, the divide's sequence number as boundary,
 the redirect kind, and the interrupt slot in F), one walk-back step of the
 thread on ``walk_o`` of the recovery unit in every cycle from F+2 to F+65 with
 the divide as the only valid slot, in the last step, no micro-op taken until
 F+65, and ``rob_count`` at 256 up to F+64 and at zero in F+65, as the status
 timing gives for K of 256 and D of zero. The ``_252`` tests check the same
-with 63 steps, up to F+64. The steps are read through a
-hierarchical reference, so the check fails in a gate-level build. The
-reference model checks every status count on the way.
+with 63 steps, up to F+64. The steps are read through a hierarchical
+reference, so the check fails in a gate-level build. The reference model
+checks every status count on the way, and the interrupt tests also check the
+360 cycles of the divide that runs again after the handler returns.
 
 The rename bandwidth test runs ``mt_bandwidth`` on four threads with full
 front-end groups. Its loop holds independent micro-ops, half ALU, a quarter
