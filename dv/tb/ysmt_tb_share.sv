@@ -223,7 +223,7 @@ module ysmt_tb_share
   function automatic int unsigned seq_span(seq_t head, seq_t tail);
     int unsigned distance;
     distance = int'(seq_t'(tail - head));
-    return (distance < (1 << SeqW) / 2) ? distance : 0;
+    return (distance <= (1 << SeqW) / 2) ? distance : 0;
   endfunction
 
   // Follow the ROB rows of every thread
