@@ -32,3 +32,22 @@ coverage_file() {
 coverage_written() {
   [ "$YSMT_COVERAGE" != 1 ] || [ -s "$YSMT_COVERAGE_DATA/$1.dat" ] || { echo "coverage data $1.dat missing" && return 1; }
 }
+
+# Build every testbench so that the state without a reset takes its value at run time
+export YSMT_RANDOM_INIT_FLAGS="--x-initial unique --x-assign unique"
+
+# Start a run from random initial state, on a seed taken from the CRC of the
+# test name so that a rerun of the test starts from the same state. Seed 0
+# would make Verilator pick a seed of its own.
+random_init() {
+  local crc
+  crc=$(printf %s "$1" | cksum | cut -d' ' -f1)
+  echo "+verilator+rand+reset+2 +verilator+seed+$((crc % 2147483646 + 1))"
+}
+
+# Name the seed that a run of these options takes, the last one given
+random_seed() {
+  local options="$*"
+  options=${options##*+verilator+seed+}
+  echo "${options%% *}"
+}

@@ -30,20 +30,21 @@ read_tests() {
 }
 
 # Build the testbench with the Verilator options given, unless it is newer than
-# every file of SOURCES
+# every file of SOURCES and the build settings
 build_ok=0
 build_testbench() {
   local sources=$1
   shift
   # shellcheck disable=SC2086
-  if [ -x "$binary" ] && [ -z "$(find $sources -newer "$binary" 2>&1)" ]; then
+  if [ -x "$binary" ] && [ -z "$(find $sources scripts/build_env.sh -newer "$binary" 2>&1)" ]; then
     log "testbench in $build/obj is up to date"
     build_ok=1
     return
   fi
   log "building the testbench into $build/obj with $jobs jobs"
+  # shellcheck disable=SC2086
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --build-jobs "$jobs" --verilate-jobs "$jobs" \
-    -Mdir "$build/obj" "$@" >"$logs/build.log" 2>&1 && build_ok=1
+    $YSMT_RANDOM_INIT_FLAGS -Mdir "$build/obj" "$@" >"$logs/build.log" 2>&1 && build_ok=1
   [ $build_ok -eq 1 ] || { rm -f "$binary"; log "ERROR: testbench build failed, see $logs/build.log"; }
   grep -m 10 "%Error" "$logs/build.log" | sed "s/^/[$tag]   /"
 }
@@ -53,7 +54,7 @@ build_testbench() {
 # the log line that gives the cause of a failure.
 not_ready() { :; }
 run_test() {
-  local name=${names[$1]} begin=$SECONDS lacking status
+  local name=${names[$1]} begin=$SECONDS lacking status options
   lacking=$(not_ready "$1")
   if [ $build_ok -ne 1 ]; then
     echo "FAIL testbench did not build"
@@ -61,9 +62,10 @@ run_test() {
     echo "FAIL $lacking"
   else
     [ "$YSMT_COVERAGE" != 1 ] || rm -f "$YSMT_COVERAGE_DATA/${suite}_$name.dat"
+    options="$(random_init "$name") +test=$name ${plusargs[$1]:-} ${args[$1]} ${YSMT_RUN_ARGS:-}"
+    echo "random initial state, seed $(random_seed "$options")" >"$logs/$name.log"
     # shellcheck disable=SC2086
-    timeout "$limit" "$binary" +test="$name" ${plusargs[$1]:-} ${args[$1]} ${YSMT_RUN_ARGS:-} \
-      $(coverage_file "${suite}_$name") >"$logs/$name.log" 2>&1
+    timeout "$limit" "$binary" $options $(coverage_file "${suite}_$name") >>"$logs/$name.log" 2>&1
     status=$?
     if [ $status -eq 0 ] && ! coverage_written "${suite}_$name" >>"$logs/$name.log"; then
       echo "FAIL coverage data missing"

@@ -16,14 +16,13 @@ declare -A modules=([regs]="regs" [free_list]="free_list" [issue_queue]="select 
 
 # Set the build, top, defines and plusargs of one part, or fail on an unknown part
 describe() {
-  build=$1 top=tb_$1 defines=${YSMT_UNIT_DEFINES:-} args=+verilator+rand+reset+2
+  build=$1 top=tb_$1 defines=${YSMT_UNIT_DEFINES:-} args=
   if [[ $1:$2 =~ ^free_list:(int|fp)(_small)?$ ]]; then
     build=$1_$2
     [ "${BASH_REMATCH[1]}" = int ] || defines+=" +define+TB_FP"
     [ -z "${BASH_REMATCH[2]}" ] || defines+=" $small"
   elif [[ $1:$2 =~ ^(regs:|rename:)(full|small)$ || $1:$2 =~ ^(rename:)(full|small)/([A-Za-z0-9_]+)$ ]]; then
     build=$1_${BASH_REMATCH[2]} args=${BASH_REMATCH[3]:++only=${BASH_REMATCH[3]}}
-    [ "$1" = regs ] || args+=" +verilator+rand+reset+2"
     [ "${BASH_REMATCH[2]}" = full ] || defines+=" $small"
   elif [[ $1:$2 =~ ^rob:(steady|mispredict|nocheckpoint|exceptions|control|static|headrace|pressure):([0-9]+)$ ]]; then
     args="+test=${BASH_REMATCH[1]/static/control} +seed=${BASH_REMATCH[2]}"
@@ -37,7 +36,7 @@ describe() {
 
 # Build one testbench, then run its parts in order and leave a result file for each that passes
 build_and_run() {
-  local unit=${units[$1]} part name log files=rtl/ysmt_pkg.sv module
+  local unit=${units[$1]} part name log files=rtl/ysmt_pkg.sv module options
   describe "$unit" "${parts[$1]%% *}"
   for module in ${modules[${top#tb_}]}; do
     files+=" rtl/ysmt_$module.sv"
@@ -45,7 +44,8 @@ build_and_run() {
   mkdir -p "$out/$1"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j "$2" \
-    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT $YSMT_COVERAGE_FLAGS -Irtl $defines --top-module "$top" \
+    -MAKEFLAGS "OPT_FAST=$YSMT_UNIT_OPT" $YSMT_UNIT_SPLIT $YSMT_COVERAGE_FLAGS $YSMT_RANDOM_INIT_FLAGS -Irtl $defines \
+    --top-module "$top" \
     -Mdir "$out/$1" -o sim $files "dv/unit/$unit/$top.sv" >"$out/$1/build.log" 2>&1; then
     echo "unit: build of $1 FAILED, see $out/$1/build.log"
     grep -m 5 '%Error' "$out/$1/build.log"
@@ -54,10 +54,13 @@ build_and_run() {
   for part in ${parts[$1]}; do
     describe "$unit" "$part"
     name=${unit}_${part//[:\/]/_} log=$out/${unit}_${part//[:\/]/_}.log
-    echo "unit: running $unit:$part"
+    options="$(random_init "$name") $args ${YSMT_UNIT_ARGS:-}"
+    echo "unit: running $unit:$part from random initial state, seed $(random_seed "$options")"
+    echo "random initial state, seed $(random_seed "$options")" >"$log"
+
     # Flush every line, so that a mutant run sees the first failure at once
     # shellcheck disable=SC2086
-    if stdbuf -oL "$out/$1/sim" $args ${YSMT_UNIT_ARGS:-} $(coverage_file "unit_$name") >"$log" 2>&1 &&
+    if stdbuf -oL "$out/$1/sim" $options $(coverage_file "unit_$name") >>"$log" 2>&1 &&
       grep -qE '^[0-9]+ passed, 0 failed$' "$log" && ! grep -qE '^[0-9]+ passed, [1-9]' "$log" &&
       coverage_written "unit_$name" >>"$log"; then
       touch "$out/$name.passed"
