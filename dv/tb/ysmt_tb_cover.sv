@@ -278,7 +278,7 @@ module ysmt_tb_cover
 
   // Reset with micro-ops in every stage
   logic full_pipeline;
-  logic full_pipeline_q;
+  logic full_pipeline_q = 1'b0;
 
   assign full_pipeline = r1_valid && r2_valid && any_issue && any_rob;
 

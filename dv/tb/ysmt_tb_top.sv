@@ -40,7 +40,7 @@ module ysmt_tb_top;
   };
 
   logic                                           clk;
-  logic                                           rst_n;
+  logic                                           rst_n = 1'b1;
 
   // Engine ports
   logic           [    NumThreads-1:0]            fe_valid;
@@ -343,6 +343,10 @@ module ysmt_tb_top;
   // Clock
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Report a testbench check
   function automatic void tb_fail(string message);

@@ -9,7 +9,7 @@ module ysmt_lsu_tb_top;
   localparam int unsigned ResetCycles = 4;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // Ports of the block
   lsu_dispatch_t                  dispatch;
@@ -58,6 +58,10 @@ module ysmt_lsu_tb_top;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Models
   tb_cache     cache;

@@ -19,7 +19,7 @@ module tb_free_list;
   localparam int unsigned MaxErrorPrints = 10;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // Stimulus
   thread_t alloc_thread;
@@ -71,6 +71,10 @@ module tb_free_list;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Reference model: register states, owners, masks and counts
   typedef enum int {

@@ -91,7 +91,11 @@ module tb_issue_queue_core
     preg_t      tag;
   } tag_ref_t;
 
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_ni = 1'b0;
 
   dispatch_t dispatch;
   rob_alloc_t rob_alloc;

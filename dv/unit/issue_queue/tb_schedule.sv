@@ -6,7 +6,7 @@ module tb_schedule;
   import ysmt_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   dispatch_t dispatch;
   rob_alloc_t rob_alloc;
@@ -47,6 +47,10 @@ module tb_schedule;
   );
 
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_ni = 1'b0;
 
   int cycle;
   int passed;

@@ -24,7 +24,7 @@ module tb_regs;
   localparam logic [31:0] VersionValue = 32'h0000_0100;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   logic apb_psel;
   logic apb_penable;
   logic apb_pwrite;
@@ -77,6 +77,10 @@ module tb_regs;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Results
   int passed;

@@ -10,7 +10,7 @@ module tb_rename;
   localparam int DrainSettle = 20;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // Stimulus
   logic [NumThreads-1:0] fe_valid;
@@ -81,6 +81,10 @@ module tb_rename;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Shares that never bind, or uneven shares for the share case
   bit uneven_shares;

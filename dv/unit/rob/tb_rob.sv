@@ -74,7 +74,7 @@ module tb_rob;
   } mix_t;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // DUT ports
   dispatch_t dispatch;
@@ -133,6 +133,10 @@ module tb_rob;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
+  // that started low would leave the random initial state in place until the first clock edge.
+  initial rst_n = 1'b0;
 
   // Results
   int debug_from = -1;
