@@ -289,6 +289,17 @@ Variable                 Meaning
 
 The last four serve the gate-level test (Gate-level checks below).
 
+Every test of this script, of ``scripts/unit.sh`` and of ``dv/lsu/run.sh``
+starts from random initial state. The testbenches are built with
+``--x-initial unique --x-assign unique``, and each test runs with
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, where N is taken from
+the CRC of the test name (``cksum``), so a rerun starts from the same state.
+The first line of the test's log gives the seed, and a later
+``+verilator+seed`` in ``YSMT_RUN_ARGS`` (``YSMT_UNIT_ARGS`` for the unit
+tests) runs the test from another state. Each testbench drops its reset at
+time zero, so the flops with an asynchronous reset are cleared before the
+first clock edge, while the others keep their random values until written.
+
 The script exits non-zero when a test fails or cannot run. A test named in
 ``dv/tests/known_failures.list`` still runs, but its failure is reported as a
 known issue and does not fail the script.
