@@ -40,6 +40,8 @@ class tb_thread;
   function new(int unsigned id);
     this.id = id;
     seq_next = seq_t'(rand_below(512));
+    lq_next = '0;
+    sq_next = '0;
     last_late_exec = 0;
     mispredict_at = Never;
   endfunction
