@@ -2862,11 +2862,11 @@ module ysmt_tlm
     int unsigned entries;
     int unsigned k;
     distance = int'(seq_t'(status_tail[t] - flush_i[t].boundary));
-    entries = distance < SeqHalf ? distance : 0;
+    entries = distance <= SeqHalf ? distance : 0;
     if (entries > status_held[t]) entries = status_held[t];
     status_held[t] -= entries;
     if (entries != 0 || flush_i[t].all) status_busy_through[t] = cycle + 2;
-    if (distance < SeqHalf) status_tail[t] = flush_i[t].boundary;
+    if (distance <= SeqHalf) status_tail[t] = flush_i[t].boundary;
     status_next_seq[t] = flush_i[t].boundary;
 
     // Group squashed in R2, its registers leave from F+1
