@@ -15,7 +15,7 @@ not_run() {
 command -v sta >/dev/null || not_run "sta is not installed"
 [ -n "${FLOW_HOME:-}" ] || not_run "FLOW_HOME is not set"
 [ -f "$engine/netlist.v" ] || not_run "no engine netlist in $engine"
-top=$(sed -n 's/^top: //p' "$engine/report.txt" 2>/dev/null)
+top=$(sed -n 's/^top: //p' "$engine/report.txt" 2>/dev/null || true)
 top=${top:-ysmt_engine}
 rm -rf "$out"
 mkdir -p "$out/SS/lib" "$out/FF/lib"
