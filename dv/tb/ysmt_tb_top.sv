@@ -41,7 +41,7 @@ module ysmt_tb_top;
   localparam int unsigned ApbWaitLimit = 4;
   localparam int unsigned ApbResetCycles = 5;
 
-  logic                                           clk;
+  logic                                           clk = 1'b0;
   logic                                           rst_n = 1'b1;
 
   // Engine ports
@@ -389,7 +389,6 @@ module ysmt_tb_top;
   assign irq = irq_q;
 
   // Clock
-  initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset

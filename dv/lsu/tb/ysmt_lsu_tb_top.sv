@@ -8,7 +8,7 @@ module ysmt_lsu_tb_top;
 
   localparam int unsigned ResetCycles = 4;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   // Ports of the block
@@ -55,8 +55,6 @@ module ysmt_lsu_tb_top;
     .dc_fill_i    (dc_fill),
     .dc_inval_i   (dc_inval)
   );
-
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset

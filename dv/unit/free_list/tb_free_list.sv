@@ -18,7 +18,7 @@ module tb_free_list;
   localparam int unsigned FirstFree = FirstMapped + MappedPerThread * NumThreads;
   localparam int unsigned MaxErrorPrints = 10;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   // Stimulus
@@ -68,8 +68,6 @@ module tb_free_list;
       .thread_regs_o    (thread_regs),
       .free_o           (free)
   );
-
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset

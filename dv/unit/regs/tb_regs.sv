@@ -25,7 +25,7 @@ module tb_regs;
   localparam int unsigned ApbWaitLimit = 4;
   localparam int unsigned LongReset = 5;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic apb_psel;
   logic apb_penable;
@@ -76,8 +76,6 @@ module tb_regs;
       .replay_decay_o    (replay_decay),
       .rename_age_o      (rename_age)
   );
-
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset

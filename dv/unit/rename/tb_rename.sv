@@ -9,7 +9,7 @@ module tb_rename;
   localparam int DrainLimit = 400;
   localparam int DrainSettle = 20;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   // Stimulus
@@ -78,8 +78,6 @@ module tb_rename;
       .int_regs_o      (int_regs),
       .fp_regs_o       (fp_regs)
   );
-
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset

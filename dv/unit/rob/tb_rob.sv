@@ -73,7 +73,7 @@ module tb_rob;
     int stale_pct;
   } mix_t;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   // DUT ports
@@ -130,8 +130,6 @@ module tb_rob;
       .rf_read_o       (rf_read),
       .rf_read_data_i  (rf_read_data)
   );
-
-  initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Drop reset at time zero. An asynchronous reset acts on its edge in simulation, so a reset
