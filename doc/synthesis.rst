@@ -125,8 +125,8 @@ straight to an output (``commit_release_o``, ``cp_release_o``), which leaves
 38 ps after the edge against the 35 ps hold of the neighbour. The worst hold
 path at SS starts at an input that reaches a flop with no logic (32 ps against
 a 19 ps hold). The negative SS removal of the cluster is at the ``SETN`` pin
-of ``u_rob/free_rows_q``. The engine and the LSU have not been timed with
-these checks. On the reduced cluster the SS run took 57 s and the FF run 28 s,
+of ``u_rob/free_rows_q``. The LSU has not been timed with these checks, and the
+engine only in run I below. On the reduced cluster the SS run took 57 s and the FF run 28 s,
 against 29 s for the earlier SS setup run alone, so the hold checks add to the
 SS run and the FF run ends first. The run times vary with the load of the
 machine, which was shared with other work at a load of 11 to 15.
@@ -269,6 +269,51 @@ and now ends at the thread register of the choice (``sel_thread_q``) instead
 of ``rotate_q``. Its worst register path, 226 ps, runs from
 ``mode_static_q`` of the registers to the same thread register. No endpoint
 of the 5,000 worst fails.
+
+Run I
+~~~~~
+
+Engine run I is the current design: the thread-control order of the recovery
+unit, the APB ready of the registers and the static checkpoint limit of the
+checkpoint unit are in it. Its netlist was synthesized by ``make synth-engine``
+(2,175 s, 2,312 MiB peak) and timed at both corners by ``SYNTH_RETIME=1 make
+synth-engine`` with the constraints above (959 s for both corners side by
+side, 2,820 MiB at SS and 2,670 MiB at FF). The machine ran tests and
+the helpers' builds beside it at a load of 5 to 13. Its netlist gives the unit
+budgets of ``syn/budgets`` and is the netlist of the gate-level checks.
+
+.. table:: Engine run I, ``make synth-engine``
+
+   ===========================================  ====================  ====================
+   Figure                                       SS                    FF
+   ===========================================  ====================  ====================
+   Cells, standard cells and macros             642,983
+   Register-file macros                         23
+   Flops                                        55,043
+   Area, macros included (um^2)                 83,071
+   Worst setup slack                            3 ps                  1286 ps
+   Worst setup slack, register to register      216 ps
+   Worst setup slack, register to output        1230 ps
+   Worst setup slack, input to output           715 ps
+   Failing setup endpoints of the 5,000 worst   0
+   Worst hold slack                             13 ps                 3 ps
+   Worst hold slack, register to register       67 ps                 31 ps
+   Failing hold endpoints of the 5,000 worst    0                     0
+   Worst recovery slack                         2512 ps               2507 ps
+   Worst removal slack                          -11 ps, not judged    6 ps
+   ===========================================  ====================  ====================
+
+Run I meets 3.125 ns before placement at both corners. The worst setup path
+again starts at ``fe_group_i`` and ends at the rotating pointer of the thread
+choice (``rotate_q``), with 3 ps of slack, against 97 ps to ``sel_thread_q``
+in run H. The worst register path, 216 ps, runs from ``mode_static_q`` to the
+same pointer. Both paths pass the dispatch and partition units only, as in
+runs E to H, and none of the units changed since run H is on them, so the
+drop from 97 ps is the spread that the mapping alone gives such paths. The
+worst hold path at FF runs from a flop of ``redirect_o`` straight to the
+output, and the worst hold path at SS from ``irq_i`` to its input register.
+The recovery and removal figures are at the ``SETN`` pin of
+``u_rob/free_rows_q``. The margin of 3 ps is listed with the known issues.
 
 Runs A to C shared the machine with other jobs (load about 20 on eight cores),
 so Yosys had well under one core. Run D had a lightly loaded machine, run E
