@@ -436,8 +436,9 @@ whose loads always miss, or conflict the first time, which the replay tests use
 to place a miss on one load. ``+mispredict_pc`` is a list of branch pcs that
 the front end always mispredicts. The execution model also takes
 ``+late_branch_mask=HEX`` and ``+late_branch_delay=N``: every conditional
-branch of the threads in the mask completes N cycles after its presentation,
-or in the next cycle in which the ALU/BR completion port is free.
+branch of the threads in the mask completes N cycles after its presentation.
+A due late completion takes the ALU/BR completion port ahead of the completion
+presented in the same cycle, which then waits behind it.
 
 The reference model prints every load-dependence figure on the line
 ``TLM load dependence``. It follows the architectural registers of each

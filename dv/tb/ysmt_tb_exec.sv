@@ -400,9 +400,10 @@ module ysmt_tb_exec
       csr_file_t csr[NumThreads];
       divider_t divider[NumThreads];
       logic [63:0] random;
-      logic alu_br_busy;
+      cpl_t alu_br_cpl;
+      int oldest;
       random = random_q;
-      alu_br_busy = 1'b0;
+      alu_br_cpl = '0;
       exec_cycle++;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         csr[thread] = csr_q[thread];
@@ -488,19 +489,31 @@ module ysmt_tb_exec
             cpl = '0;
           end
         end
-        if (port == int'(PortAluBr)) alu_br_busy = cpl.valid;
+        if (port == int'(PortAluBr)) alu_br_cpl = cpl;
         cpl_q[port] <= cpl;
       end
 
-      // Drop the late completions that a flush kills, then send the oldest due one on a free
-      // ALU/BR completion slot
+      // Drop the late completions that a flush kills
       for (int index = late_cpls.size() - 1; index >= 0; index--) begin
         if (killed(flush_i[late_cpls[index].cpl.thread], late_cpls[index].cpl.seq))
           late_cpls.delete(index);
       end
-      if (late_cpls.size() != 0 && !alu_br_busy && late_cpls[0].due <= exec_cycle) begin
-        cpl_q[PortAluBr] <= late_cpls[0].cpl;
-        void'(late_cpls.pop_front());
+
+      // Send the oldest due late completion on the ALU/BR completion slot
+      // The completion of this cycle waits behind it instead. Waiting for a free slot would
+      // hold the late completions back for good while a thread spins on its end jump, which
+      // presents a jump on this port in every cycle.
+      oldest = -1;
+      for (int index = 0; index < late_cpls.size(); index++) begin
+        if (late_cpls[index].due <= exec_cycle &&
+            (oldest < 0 || late_cpls[index].due < late_cpls[oldest].due))
+          oldest = index;
+      end
+      if (oldest >= 0) begin
+        cpl_q[PortAluBr] <= late_cpls[oldest].cpl;
+        late_cpls.delete(oldest);
+        if (alu_br_cpl.valid && !killed(flush_i[alu_br_cpl.thread], alu_br_cpl.seq))
+          late_cpls.push_back('{cpl: alu_br_cpl, due: exec_cycle});
       end
 
       // FP port, result written in S+2
