@@ -890,10 +890,8 @@ The reset input of a unit takes its budget from the engine's ``rst_ni`` in the
 same way (625 ps and 32 ps when the engine distributes it without cells). The
 SDC of the layout stops with an error when the fragment gives ``rst_ni`` no
 input delay, because the reset would otherwise go untimed. The fragments in
-``syn/budgets`` are generated from engine run H, which timed the reset as a
-false path and took its minimum delays from the slow corner. They list
-``rst_ni`` as untimed, so ``make pnr`` stops on them until they are generated
-again from an engine run with the current constraints.
+``syn/budgets`` are generated from engine run I (``BUDGETS_RUN=I make
+unit-budgets``) with the current constraints.
 
 The engine run has an ideal clock. In the layout the delays are referenced to
 the clock pin of one flop of the unit (``-reference_pin``), so that the unit's
@@ -978,12 +976,9 @@ cells and macros.
                                                                 (ps)     (ps)     (ps)     (ps)
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
    ``ysmt_partition``      Full              18,909    2,108    14       98       521      47       0      121       Run G     Pass
-   ``ysmt_recovery``       Full              12,868    2,012    409      70       584      6        0      118       Run G     Pass
+   ``ysmt_recovery``       Full              12,713    2,018    320      19       605      8        0      22        Run I     Pass
    ``ysmt_retire``         Full              5,441     887      817      63       1310     23       0      80        Run G     Pass
-   ``ysmt_checkpoint``     Full, 11 macros   4,047                                                                   Run G     Stopped in the third iteration of
-                                                                                                                               detailed routing (95 violations
-                                                                                                                               left), to leave the machine to a
-                                                                                                                               CI run
+   ``ysmt_checkpoint``     Full, 11 macros   4,366     1,758    800      44       1088     23       0      16        Run I     Pass
    ``ysmt_rob_commit``     Full              2,985     451      424      98       520      36       0      22        Run H     Pass
    ``ysmt_replay``         Full              5,141     671      447      61       708      26       0      23        Run H     Pass
    ``ysmt_wakeup``         Full              1,736     231      278      59       278      26       0      15        Run H     Pass
@@ -1019,13 +1014,29 @@ cells and macros.
                                                                                                                                (``PNR_TARGET=synth``). Not
                                                                                                                                laid out
    ``ysmt_fq``             Full                                                                                                Not laid out
-   ``ysmt_regs``           Full                                                                                                Not laid out
+   ``ysmt_regs``           Full              8,304     1,395    160      58       257      25       0      23        Run I     Pass
    ``ysmt_issue_stage``    Full              3,880     697      451      103      632      40       0      36        Run H     Pass
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
-Every layout of this table was made and checked with the reset as a false
-path, so it gives no recovery or removal figure, and its minimum budgets came
-from the slow corner. The cell counts come from the synthesis step of the
+The layouts with run I budgets were made with the current constraints and
+also pass the recovery and removal checks at both corners.
+
+.. table:: Reset checks of the layouts with run I budgets
+
+   ===================  ===========  ===========  ===========  ===========
+   Unit                 WC           WC           BC           BC
+                        recovery     removal      recovery     removal
+                        (ps)         (ps)         (ps)         (ps)
+   ===================  ===========  ===========  ===========  ===========
+   ``ysmt_recovery``    1660         23           2093         29
+   ``ysmt_checkpoint``  2166         30           2304         32
+   ``ysmt_regs``        1902         17           2189         21
+   ===================  ===========  ===========  ===========  ===========
+
+Every other layout of the results table was made and checked with the reset
+as a false path, so it gives no recovery or removal figure, and its minimum
+budgets came from the slow corner. It was not made again with the current
+constraints, because its RTL did not change. The cell counts come from the synthesis step of the
 flow, which maps with the flow's own ABC script and buffers, so they are mostly higher than those of the
 engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
@@ -1048,6 +1059,13 @@ load average of 13 to 31 on eight cores. Detailed routing took 4.3 to 5.4 GB
 per unit. The queue was stopped before its other units started, so that a CI
 run had the machine, and the checkpoint unit was stopped in detailed routing
 for it.
+
+The layouts with run I budgets (recovery, checkpoint and registers, the units
+whose RTL changed after run H) ran three at a time with three cores each,
+beside the top-level and unit tests, and took 16 to 23 minutes each, at most
+7.3 GB. With the engine budgets the checkpoint unit's hold repair no longer
+stops at the write data of its macros (worst hold at BC 23 ps, to a read
+address of a macro).
 
 The layouts with run H budgets ran three at a time with two cores each, from
 the same queue, with nothing larger than a lint run beside them, at a load
