@@ -29,11 +29,15 @@ runs lint, elaboration, coverage of every unit and top-level test, the formal
 proofs and the mutant table (Build and test). The results table gives each
 figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
-figure. Engine run H of the current design meets 3.125 ns before placement.
-Seven units are laid out and pass, four with the budgets of run H and three
-with those of run G, and the others are not laid out yet. Every unit of the run H netlist ran at gate
-level in one of five groups, each group in place of its RTL in a four-thread
-test against Spike, but the whole netlist never ran in one build. No known
+figure. Engine run I of the current design meets 3.125 ns before placement
+at the slow and the fast corner, with minimum delays on every port and the
+reset's recovery and removal timed. Nine units are laid out and pass, three
+with the budgets of run I and the current constraints, four with those of run
+H and two with those of run G, and the others are not laid out yet. The run I
+netlist leaves reset with every control output known in Icarus, and every
+unit of the run H netlist ran at gate level in one of five groups, each group
+in place of its RTL in a four-thread test against Spike, but the whole netlist
+never ran in one build. No known
 issue is a data corruption or a hang.
 
 ## Features on main
@@ -75,8 +79,9 @@ issue is a data corruption or a hang.
 - Store-queue credits in program order, so a finite LSU store queue never
   overflows.
 - APB registers (identity `ID` and `VERSION`, mode, replay threshold and
-  decay, rename age limit, shares, per-thread control, state and counters) and
-  the C header `sw/ysmt_regs.h`. The LSU has no software-visible registers, so
+  decay, rename age limit, shares, per-thread control, state and counters),
+  whose port holds `apb_pready_o` low in reset, and the C header
+  `sw/ysmt_regs.h`. The LSU has no software-visible registers, so
   it has no header.
 
 ## Build and test
@@ -85,9 +90,9 @@ issue is a data corruption or a hang.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the full build and on the two-thread build with eight spare registers, on the LSU (`rtl/lsu/ysmt_lsu.f`), and docutils on every chapter, the LSU's in `doc/lsu` included | yes |
 | `make elab` | Yosys reads the whole engine and the LSU through slang and checks each for latches, combinational loops, undriven and multiply driven nets | yes |
-| `make test` | Unit testbenches (free list, rename cluster with the exhaustive search of the age guard's rule, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, the top-level tests against the Spike commit logs, and the LSU tests from `dv/lsu/run.sh` (`make test-lsu`) | through `make coverage` |
+| `make test` | Unit testbenches (free list, rename cluster with the exhaustive search of the age guard's rule, reorder buffer, issue queue, APB registers) from `scripts/unit.sh`, the top-level tests against the Spike commit logs, and the LSU tests from `dv/lsu/run.sh` (`make test-lsu`), every test from random initial state on a seed of its own; `dv/tests/known_failures.list` names the tests that fail for a known reason with the failure line each must give | through `make coverage` |
 | `make coverage` | The same tests built with line, branch and cover-point coverage (`make coverage-unit`, `make coverage-top`, `make coverage-lsu`), then the report (`make coverage-report`), which checks the engine and the LSU each against its own targets and cover points | yes |
-| `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers, and the proof of the age guard's rule on its model; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason | yes |
+| `make formal` | SymbiYosys proofs and cover runs of `formal/*.sby` on the two-thread build with eight spare registers, and the proof of the age guard's rule on its model; a bounded proof needs a cover run of its depth, and `formal/known_failures.list` names the runs that fail for a known reason with the verdict each must give | yes |
 | `make mutants` | Deliberate one-line RTL faults of `dv/mutants/mutants.tsv`: every test that a row names run on the design, then every row run against its test in a copy of the tree, and the eqy proof of the row marked equivalent | yes |
 | `make model` | Murphi models of the load replay protocol and pipeline with rumur | no |
 | `make synth` | Synthesis and timing of single units (`make synth-<unit>`), of the whole engine (`make synth-engine`) and of the LSU (`make synth-lsu`) on ASAP7, pre-placement estimates at the slow and fast corners with setup, hold, recovery and removal checks and a minimum delay on every port, from `syn/synth.sh`; `SYNTH_RETIME=1` times the netlist of an earlier run again without synthesis | no |
@@ -102,7 +107,7 @@ table with the maps of two threads held (doc/synthesis.rst, Layout). IQ0, MQ
 and the map table keep every port width. The index, sequence and count ports
 of the reduced reorder buffer and `free_o` of the reduced free lists are
 narrower than in the engine, and the reduced free lists (about 38,700 cells)
-are over the aim of 25,000 cells. The budgets of engine run H are kept in
+are over the aim of 25,000 cells. The budgets of engine run I are kept in
 `syn/budgets`, but they leave the reset untimed, so `make pnr` stops on them
 until they are generated again (`BUDGETS_RUN=<run> make unit-budgets`) from an
 engine run with the current constraints.
@@ -215,14 +220,16 @@ layout, the replay model, the verification plan and the design review table.
 | Cover points of the verification chapter's test plan, each by its named test | every point reached | 34 of 35 reached by their named tests; `share_static_aged` is reached only by `age_guard_static_switch_shares`, and its named test `age_guard_static_switch` is a listed known failure; the point `static_drained_switch` came after that run and is reached by its test in a plain run | `make coverage` |
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 13 of 14 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the age guard's rule (k-induction, with its cover run), the register partition's cover runs on the narrowed front end (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 5 and is a listed known failure (`NOCOVER`); the age guard, register partition and retire order runs were last run with `bash scripts/formal.sh` naming them, the others in the last whole `make formal` | `make formal` |
 | Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 56 rows. Engine, 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived. LSU, 16 rows (m45 to m60): 16 killed, none waived | `make mutants` (the LSU rows with `bash scripts/mutants.sh m45 ... m60`) |
-| Outputs of the engine netlist (run F, 640,768 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
+| Outputs of the engine netlist (run I, 642,983 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
 | Engine netlist (run H, 641,259 cells) in a four-thread top-level test against Spike, Verilator | passes | every unit instance, in one of five groups of 78,352 to 166,480 cells in place of its RTL, passes `mt4_random` (2,065 cycles and 2,914 retire slots, as the RTL); the reorder buffer group with its 12 `fakeregfile_64x64` models took 612 s and at most 7,735 MiB; 4 cells of `u_rename_dispatch` belong to no unit; the whole netlist was not built in one test | `make gate-groups` (dv/gate/groups.txt) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
-| Worst slack of the whole engine before placement, 641,259 cells (run H, the current design) | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
+| Worst slack of the whole engine before placement, 642,983 cells (run I, the current design), slow (SS) and fast (FF) corners, minimum delays on every port | 0 ps or more for setup, hold, recovery and removal | setup 3 ps at SS (`fe_group_i` through the thread choice to its rotating pointer `rotate_q`), 216 ps register to register; hold 13 ps at SS and 3 ps at FF; recovery 2,512 ps at SS and 2,507 ps at FF; removal 6 ps at FF (removal at SS, -11 ps, is not judged before placement, doc/synthesis.rst); no failing endpoint | `make synth-engine` (run I, timed by `SYNTH_RETIME=1 make synth-engine`) |
+| Worst slack of the whole engine before placement, 641,259 cells (run H, before the thread-control, APB and static checkpoint changes), slow corner only | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
 | Worst slack of the whole engine before placement, 642,358 cells (run G, before the thread choice took the admitted length only as a select) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register | `make synth-engine` (run G) |
+| Layouts of `ysmt_recovery` (12,713 cells), `ysmt_regs` (8,304) and `ysmt_checkpoint` (4,366, 11 macros) at full size with budgets from engine run I (maximums at SS, minimums at FF) and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all three pass: worst setup 160 ps WC (registers), worst hold 8 ps BC (recovery), worst recovery 1,660 ps WC, worst removal 17 ps WC (registers), 0 DRC, 16 to 23 minutes each | `PNR_UNIT=<unit> make pnr` |
 | Layouts of `ysmt_wakeup` (1,736 cells), `ysmt_rob_commit` (2,985), `ysmt_issue_stage` (3,880) and `ysmt_replay` (5,141) at full size with budgets from engine run H | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all four pass: worst setup 278 ps WC (wakeup), worst hold 26 ps BC (wakeup and replay), 0 DRC, 15 to 36 minutes each | `PNR_UNIT=<unit> make pnr` |
-| Layouts of `ysmt_partition` (18,909 cells), `ysmt_recovery` (12,868) and `ysmt_retire` (5,441) at full size with budgets from engine run G | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all three pass: worst setup 14 ps WC (partition), worst hold 6 ps BC (recovery), 0 DRC | `PNR_UNIT=<unit> make pnr` |
+| Layouts of `ysmt_partition` (18,909 cells) and `ysmt_retire` (5,441) at full size with budgets from engine run G | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | both pass: worst setup 14 ps WC (partition), worst hold 23 ps BC (retire), 0 DRC | `PNR_UNIT=<unit> make pnr` |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
@@ -233,27 +240,34 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- The design is laid out in part only. Seven units pass `make pnr`: the
-  wakeup unit, `ysmt_rob_commit`, the issue stage and `ysmt_replay` with
-  budgets from engine run H, and the partition unit (18,909 cells, 14 ps of
-  setup slack at WC), `ysmt_recovery` and `ysmt_retire` with budgets from
-  run G. `ysmt_dispatch` was stopped in its first iteration of detailed
-  routing with run H budgets (1,189 violations at 70 %) to leave the machine
-  to the CI run of the tree. `ysmt_checkpoint` was
-  stopped in detailed routing with run G budgets (95 violations left) and has
-  not run again. The reorder buffer, IQ0, IQ1, MQ, FQ, rename, the map table,
-  both free lists, both busy tables and the registers are not laid out yet.
-  The reduced reorder buffer and free lists have narrower ports than in the
-  engine, and the reduced free lists are over the aim of 25,000 cells. See
-  doc/synthesis.rst, Layout.
-- Engine run H (`make synth-engine`, doc/synthesis.rst) meets 3.125 ns before
-  placement with 97 ps of slack, after run G had missed by 16 ps on the input
-  path through the thread choice. Every engine figure is before placement:
-  ideal clock, no wires, the slow corner only, hold not checked. The layouts
-  below were made with run G budgets, and no layout has used the run H
-  budgets yet.
-- `make gate-x` was last run on the run F netlist, from before the age guard
-  chose the oldest aged thread, and not on run H.
+- The design is laid out in part only. Nine units pass `make pnr`:
+  `ysmt_recovery`, `ysmt_checkpoint` and the registers with budgets from
+  engine run I and the current constraints, the wakeup unit,
+  `ysmt_rob_commit`, the issue stage and `ysmt_replay` with budgets from run
+  H, and the partition unit (18,909 cells, 14 ps of setup slack at WC) and
+  `ysmt_retire` with budgets from run G. The six layouts with run G and H
+  budgets were made with one delay as both the maximum and the minimum of a
+  port and the reset as a false path, and have not been made or timed again
+  with the current constraints, so they give no recovery or removal figure
+  and their hold figures rest on the earlier minimums. `ysmt_dispatch` was
+  stopped in its first iteration of detailed routing with run H budgets
+  (1,189 violations at 70 %) to leave the machine to a CI run. The reorder
+  buffer, IQ0, IQ1, MQ, FQ, rename, the map table, both free lists and both
+  busy tables are not laid out yet. The reduced reorder buffer and free lists
+  have narrower ports than in the engine, and the reduced free lists are over
+  the aim of 25,000 cells. See doc/synthesis.rst, Layout.
+- Engine run I (`make synth-engine`, doc/synthesis.rst) meets 3.125 ns before
+  placement with only 3 ps of setup slack at SS, on the input path from
+  `fe_group_i` through the thread choice to its rotating pointer. Run H had
+  97 ps on the same kind of path, and no unit on it changed since, so the
+  figure moves by tens of picoseconds with the mapping alone. Every engine
+  figure is before placement: ideal clock, no wires. Removal at SS (-11 ps at
+  the `SETN` pin of a flop that resets to one) is reported but not judged
+  before placement, because no reset tree exists yet.
+- The minimum delays are the fast-corner figures of the neighbouring flops
+  and are used at both corners, so the output hold checks at the slow corner,
+  where a flop holds for up to 74 ps, are not the worst case (doc/synthesis.rst,
+  Constraints).
 - `make gate-sim` has not run on the whole engine netlist in one build, which
   needs more memory than the machine's 24 GB. Every unit of run H ran at gate
   level in one of five groups (`dv/gate/groups.txt`, at most 8,009 MiB each)
@@ -317,9 +331,38 @@ are listed in `dv/tests/known_failures.list` and below.
   45 MB of C++, and a mutant that changes the model's class header (m37, m42,
   m44) compiles it all again, which made those rows the longest (about 190 s
   under load).
-- The scripts are 2,885 lines (`wc -l` of `scripts/`, `dv/scripts/`, `dv/lsu/run.sh`,
+- The scripts are 3,078 lines (`wc -l` of `scripts/`, `dv/scripts/`, `dv/lsu/run.sh`,
   `dv/gate/*.sh`, `syn/*.sh`, `.ci/run` and `model/run.sh`), against an aim of
-  under 2,500.
+  under 2,500. The two-corner timing, the reset checks of the layouts, the
+  verdict matching of the known failures and the random initial state added
+  193 lines to the 2,885 before them.
+- A mutant row whose test is a listed known failure would count as killed when
+  the test fails with its listed verdict. No row names such a test today.
+- The thread-control tests read the walk steps from `walk_o` of the recovery
+  unit through the hierarchy, because the walk-back is not seen at the top
+  ports, so they do not run on a gate-level recovery unit. They take the kill's
+  flush in the fifth cycle after the access phase also for a thread that is
+  already stopped, and they do not check when `RedirectResume` comes relative
+  to the end of the kill's walk-back.
+- The reference model checks a mispredict's restore or walk-back only when it
+  can tell whether the branch holds a checkpoint and its killed entries leave
+  on their own, so mispredicts whose entries leave with a later flush, with no
+  younger entry dispatched, or whose branch it cannot classify, are not
+  checked. The rename cluster test takes the checkpoint decision from the
+  design and does not check the per-thread limit.
+- The late branch completions of the execution model (`+late_branch_mask`) take
+  the ALU/BR completion port ahead of the ordinary completion of that cycle,
+  which then comes a cycle later, and their queue has no bound. Only
+  `static_checkpoint_isolation` uses them.
+- The bound on the replayed issues of a thread under misses and the commit
+  bounds of the passed-over rule in the interface chapter were worked out from
+  the RTL and are not checked by a test at the ports. The design review table
+  still gives "one in twelve of its issues" for the reset throttle values
+  (case 12), which the mechanism does not guarantee, and the commit chapter's
+  "two cycles after the last step" does not hold for an empty last step.
+- The formal runs use a reorder buffer of two rows, so they cannot reach a
+  full window. The walk-back of all 256 entries is checked by
+  `full_window_interrupt` and `full_window_kill` only.
 - `walk_moved_three` fails its cover point `walker_pick_cancelled`: with three
   threads no restore fell in the cycle in which the walker picked a waiting
   thread. `walker_pick_cancelled_waiting` and its short variant reach a
