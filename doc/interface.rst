@@ -559,10 +559,12 @@ start pc.
 
 A WFI parks its thread from C+1, the cycle after its commit, so
 ``status_o[T].state`` shows ``ThreadParked`` one cycle before the WFI's retire
-slot. A killed
-thread shows ``ThreadStopped`` from the flush of the kill on. A kill written to
-a stopped thread is taken again, with a flush that kills nothing and another
-``RedirectStop``.
+slot. Until the flush of a kill, the state follows the park and wake bits
+written with it, and the thread shows ``ThreadStopped`` from that flush on. A
+kill written to a stopped thread is taken again, with a flush that kills
+nothing and another ``RedirectStop``. A start written with a kill, or to a
+thread with a kill pending, waits for that flush, and a park or wake written
+with the start then applies to the started thread.
 
 When requests meet
 ------------------
