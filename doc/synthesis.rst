@@ -1241,8 +1241,35 @@ the formatting of the load pipeline to ``load_cpl_o`` and ``late_cpl_o`` has
 the completion, and the worst register path (211 ps) runs from
 ``u_alloc/sq_head_q`` through the store queue into the load queue entries. The
 cache write request leaves the flops of the store queue through the drain at
-1775 ps, 412 ps before its budget. The design after run 3, with only wiring in
-the top, has not been synthesized.
+1775 ps, 412 ps before its budget.
+
+Run 4 is the current design, with only wiring in the top, timed at both
+corners with the minimum delays and the reset checks (680 s of synthesis,
+171 s of timing for both corners, 1,173 MiB at most). It meets 3.125 ns before
+placement at both corners.
+
+.. table:: Run 4 of ``make synth-lsu``
+
+   =========================================  ==================  ==================
+   Figure                                     SS                  FF
+   =========================================  ==================  ==================
+   Cells                                      175,775
+   Flops                                      19,976
+   Area (um^2)                                23,278
+   Worst setup slack                          90 ps               367 ps
+   Worst setup slack, register to register    327 ps
+   Worst setup slack, input to register       105 ps
+   Worst setup slack, register to output      396 ps
+   Worst hold slack                           13 ps               3 ps
+   Worst hold slack, register to register     67 ps               31 ps
+   Failing endpoints of the 5,000 worst       0                   0
+   Worst recovery slack                       2203 ps             2195 ps
+   Worst removal slack                        4 ps, not judged    15 ps
+   =========================================  ==================  ==================
+
+The worst setup path runs from the read data of ``dc_read_i`` to
+``late_cpl_o``. The worst hold path at FF runs from a flop of the load
+pipeline straight to ``dc_read_o``.
 
 The LSU is not laid out yet. ``syn/pnr/config.mk`` is prepared to lay it out
 unit by unit: when ``PNR_UNIT`` names a unit of the LSU (``ysmt_lsu_<unit>``,

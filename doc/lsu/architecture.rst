@@ -287,9 +287,10 @@ with the pick and the read of its entry. The write is presented in the cycle
 its store becomes ready, so the snoop compare of the 64 load entries follows
 the drain's choice in the same cycle.
 
-``make synth-lsu`` (Yosys and OpenSTA with the ASAP7 slow-corner libraries,
-before placement, with the input and output budgets of
-``syn/lsu/constraints.sdc``) meets 3.125 ns. The worst slack is 90 ps, from
+``make synth-lsu`` (Yosys and OpenSTA with the ASAP7 slow- and fast-corner
+libraries, before placement, with the input and output budgets of
+``syn/lsu/constraints.sdc``) meets 3.125 ns with setup, hold, recovery and
+removal checked at both corners. The worst setup slack is 90 ps, from
 the read data on ``dc_read_i`` to the completions. Register-to-register paths
 keep 327 ps, inputs to registers 105 ps and the path to ``dc_write_o`` 396 ps.
 The netlist has 175,775 cells and 19,976 flops. The block

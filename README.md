@@ -478,7 +478,7 @@ release 1.0 of the engine, and it is not laid out yet.
 | Line and branch coverage of `rtl/lsu` | 90% each | 99.8% of lines (813 of 815), 99.6% of branches (275 of 276), every unit over 97%; 53 of 53 cover points of `dv/lsu/cover_points.txt` reached by their named tests | `make coverage` |
 | Formal proofs of allocation and release, the drain and the slot request (k-induction, reduced sizes, each with a cover run) | pass | 6 of 6 runs pass | `make formal` |
 | Ordering models | pass within five minutes each | protocol model 3,892,200 states in 215 s, pipeline model 458,368 states in 32 s | `make model` |
-| Timing before placement, 3.125 ns, ASAP7 slow corner, 175,775 cells | 0 ps or more | 90 ps (`dc_read_i` to the completions), 327 ps register to register | `make synth-lsu` |
+| Timing before placement, 3.125 ns, ASAP7 slow (SS) and fast (FF) corners, minimum delays on every port, 175,775 cells | 0 ps or more for setup, hold, recovery and removal | setup 90 ps at SS (`dc_read_i` to the completions), 327 ps register to register; hold 13 ps at SS and 3 ps at FF; recovery 2,203 ps at SS; removal 15 ps at FF (4 ps at SS, not judged before placement) | `make synth-lsu` (run 4) |
 | Mutants of the LSU rows of `dv/mutants/mutants.tsv` | every row killed or proved equivalent | 16 rows (m45 to m60, 8 in control logic) across the six LSU units: 16 killed, none waived; m48, m49 and m58 survived their tests of the draw and are killed by other tests, m55 by the new test `drain_round_robin` | `make mutants` |
 
 ### Known issues
