@@ -2109,6 +2109,37 @@ line of a report is missing.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+The current netlist is that of run I of ``make synth-engine`` (642,983 cells
+with 23 macros, met at 3.125 ns before placement at both corners). Its groups
+ran with ``make gate-groups`` and its reset check with ``make gate-x``, each
+once, on a machine that ran a CI run and an LSU synthesis beside them.
+
+.. table:: Gate-level runs on the run I netlist
+
+   ==================  ========  =========  ==========  ==========  ==========================
+   Run                 Cells     Flatten    Build and   Peak        Result
+                                            test
+   ==================  ========  =========  ==========  ==========  ==========================
+   ``control``         79,123    47 s       141 s       5,401 MiB   ``mt4_random`` passed,
+                                                                    2,065 cycles, 2,914
+                                                                    retire slots
+   ``busy_queues``     124,340   56 s       212 s       6,856 MiB   The same
+   ``int_free_iq0``    129,503   50 s       282 s       8,688 MiB   The same
+   ``map_mq_fp_free``  143,284   55 s       241 s       8,793 MiB   The same
+   ``rob``             166,729   59 s       240 s       7,565 MiB   The same
+   ``make gate-x``     642,983   None       308 s       7,408 MiB   Passed. Control outputs
+                                                                    known from the first cycle
+                                                                    of reset, ``apb_pready_o``
+                                                                    low through reset, 1,391
+                                                                    data bits unknown after
+                                                                    200 cycles, each qualified
+                                                                    by a valid known low, 59
+                                                                    register reads known
+   ==================  ========  =========  ==========  ==========  ==========================
+
+The run H results below were the first of the groups, with the instance
+table and the memory figures of each build.
+
 The groups of ``dv/gate/groups.txt`` ran on the netlist of run H of ``make
 synth-engine``, which has 641,259 cells with 23 macros and meets 3.125 ns
 before placement with 97 ps of slack. They were run with this command, on

@@ -35,9 +35,9 @@ reset's recovery and removal timed. Nine units are laid out and pass, three
 with the budgets of run I and the current constraints, four with those of run
 H and two with those of run G, and the others are not laid out yet. The run I
 netlist leaves reset with every control output known in Icarus, and every
-unit of the run H netlist ran at gate level in one of five groups, each group
-in place of its RTL in a four-thread test against Spike, but the whole netlist
-never ran in one build. No known
+unit of it ran at gate level in one of five groups, each group in place of its
+RTL in a four-thread test against Spike, but the whole netlist never ran in one
+build. No known
 issue is a data corruption or a hang.
 
 ## Features on main
@@ -221,7 +221,7 @@ layout, the replay model, the verification plan and the design review table.
 | Formal proofs and cover runs on the two-thread build with eight spare registers | every run passes, every bounded proof reaches its events within its depth | 13 of 14 runs pass: free list (2, k-induction), schedule cone, issue queue conservation and progress, share caps and minimums (5, k-induction), retire order (bounded, depth 10, with its cover run reaching two retire groups of each thread in step 9), the age guard's rule (k-induction, with its cover run), the register partition's cover runs on the narrowed front end (a commit release, a restore and a kill in step 5, a walk-back step in step 8); the register partition proof stops at depth 5 and is a listed known failure (`NOCOVER`); the age guard, register partition and retire order runs were last run with `bash scripts/formal.sh` naming them, the others in the last whole `make formal` | `make formal` |
 | Mutants, one-line RTL faults of `dv/mutants/mutants.tsv` | every row killed or proved equivalent, at most two waived | 56 rows. Engine, 40 rows: 39 killed, 1 (m30) survives its test and is proved equivalent by eqy (`scripts/mutants_prove.sh m30`, which `make mutants` runs), none waived. LSU, 16 rows (m45 to m60): 16 killed, none waived | `make mutants` (the LSU rows with `bash scripts/mutants.sh m45 ... m60`) |
 | Outputs of the engine netlist (run I, 642,983 cells) from unknown values in Icarus, idle inputs | control outputs known within the cycle after reset ends, every data bit qualified by a known valid, every status bit and register read known | control outputs known from the first cycle of reset; 1,391 data bits unknown after 200 cycles, each qualified by its element's valid (known low); all 59 register reads known | `make gate-x` |
-| Engine netlist (run H, 641,259 cells) in a four-thread top-level test against Spike, Verilator | passes | every unit instance, in one of five groups of 78,352 to 166,480 cells in place of its RTL, passes `mt4_random` (2,065 cycles and 2,914 retire slots, as the RTL); the reorder buffer group with its 12 `fakeregfile_64x64` models took 612 s and at most 7,735 MiB; 4 cells of `u_rename_dispatch` belong to no unit; the whole netlist was not built in one test | `make gate-groups` (dv/gate/groups.txt) |
+| Engine netlist (run I, 642,983 cells) in a four-thread top-level test against Spike, Verilator | passes | every unit instance, in one of five groups of 79,123 to 166,729 cells in place of its RTL, passes `mt4_random` (2,065 cycles and 2,914 retire slots, as the RTL); the largest build took 8,793 MiB; the four cells of `u_rename_dispatch` itself belong to no unit (run H); the whole netlist was not built in one test | `make gate-groups` (dv/gate/groups.txt) |
 | Wakeup and select loop of IQ0, before placement | 3.125 ns | 1439 ps, slack 1651 ps | `make synth` |
 | Worst slack of the synthesized units, before placement | 0 ps or more | 115 ps (`ysmt_rob_commit`, 1,925 cells, its last run); `ysmt_dispatch` 856 ps on the current design; the other units were last run on an earlier design | `make synth-ysmt_rob_commit`, `make synth-ysmt_dispatch` |
 | Worst slack of the whole engine before placement, 642,983 cells (run I, the current design), slow (SS) and fast (FF) corners, minimum delays on every port | 0 ps or more for setup, hold, recovery and removal | setup 3 ps at SS (`fe_group_i` through the thread choice to its rotating pointer `rotate_q`), 216 ps register to register; hold 13 ps at SS and 3 ps at FF; recovery 2,512 ps at SS and 2,507 ps at FF; removal 6 ps at FF (removal at SS, -11 ps, is not judged before placement, doc/synthesis.rst); no failing endpoint | `make synth-engine` (run I, timed by `SYNTH_RETIME=1 make synth-engine`) |
@@ -269,7 +269,7 @@ are listed in `dv/tests/known_failures.list` and below.
   where a flop holds for up to 74 ps, are not the worst case (doc/synthesis.rst,
   Constraints).
 - `make gate-sim` has not run on the whole engine netlist in one build, which
-  needs more memory than the machine's 24 GB. Every unit of run H ran at gate
+  needs more memory than the machine's 24 GB. Every unit of run I ran at gate
   level in one of five groups (`dv/gate/groups.txt`, at most 8,009 MiB each)
   in `mt4_random` only, on one seed, with no load misses, so the replay unit
   replayed nothing, and with no share, mode or `RENAME_AGE` writes. Units met
