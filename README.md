@@ -270,7 +270,7 @@ are listed in `dv/tests/known_failures.list` and below.
   Constraints).
 - `make gate-sim` has not run on the whole engine netlist in one build, which
   needs more memory than the machine's 24 GB. Every unit of run I ran at gate
-  level in one of five groups (`dv/gate/groups.txt`, at most 8,009 MiB each)
+  level in one of five groups (`dv/gate/groups.txt`, at most 8,793 MiB each)
   in `mt4_random` only, on one seed, with no load misses, so the replay unit
   replayed nothing, and with no share, mode or `RENAME_AGE` writes. Units met
   other gate-level units only inside their own group. The checkers inside a
