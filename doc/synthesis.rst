@@ -279,7 +279,7 @@ checkpoint unit are in it. Its netlist was synthesized by ``make synth-engine``
 (2,175 s, 2,312 MiB peak) and timed at both corners by ``SYNTH_RETIME=1 make
 synth-engine`` with the constraints above (959 s for both corners side by
 side, 2,820 MiB at SS and 2,670 MiB at FF). The machine ran tests and
-the helpers' builds beside it at a load of 5 to 13. Its netlist gives the unit
+other builds beside it at a load of 5 to 13. Its netlist gives the unit
 budgets of ``syn/budgets`` and is the netlist of the gate-level checks.
 
 .. table:: Engine run I, ``make synth-engine``
