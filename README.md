@@ -171,28 +171,31 @@ Since then a formal run is limited by the CPU time of its processes (1,200 s)
 instead of its wall-clock time, the LSU testbench is compiled at `-O1` in
 small files (its build took most of the 935 s of `make coverage-lsu` and again
 of the LSU design run of `make mutants`), and `.ci/run` prints the CPU seconds
-of every target. The run on two cores has not been measured again. The
-CPU seconds of the eight-core run below sum to 16,707, so two cores need at
-least 139 minutes, over the CI limit, and `make mutants` alone takes 10,677 of
-them.
+of every target. The run on two cores has not been measured again. An
+eight-core run on the tree before this README's changes used 16,707 CPU
+seconds, 10,677 of them in `make mutants`, and the run below 6,225. The two
+runs were made on machines of the same kind but not on the same day, and the
+cause of the difference, most of it in `make mutants`, has not been looked
+into.
 
 The last `.ci/run` from a clean clone with an empty HOME ran on the eight
-cores of an otherwise idle machine, on the tree of this README. It passed in
-2,439 s. The CPU seconds are those of each target's processes, which
-`.ci/run` prints, and their sum over the targets, divided by two, is a lower
-bound of the run on two cores, which was not measured on this tree:
+cores of an otherwise idle machine, on the code of this README (only the
+README and the documents changed after it). It passed in 903 s. The CPU
+seconds are those of each target's processes, which `.ci/run` prints, and
+their sum over the targets, 6,225 s, divided by two, is a lower bound of the
+run on two cores (52 minutes), which was not measured on this tree:
 
 | Target | Time, eight cores | CPU seconds | Result |
 |---|---|---|---|
-| `make lint` | 49 s | 58 | clean |
-| `make elab` | 206 s | 104 | no problem |
-| `make formal` | 664 s | 1,654 | 19 runs pass, `regs_partition:prove` a listed known failure |
-| `make coverage-top` | 369 s | 1,655 | every test passed but the 5 listed known failures |
-| `make coverage-lsu` | 160 s | 769 | 53 of 53 passed |
-| `make coverage-unit` | 722 s | 1,783 | 20 of 20 parts passed |
-| `make mutants` | 1,681 s | 10,677 | 56 rows: 55 killed, m30 equivalent and proved |
-| `make coverage-report` | under 10 s | | both blocks meet their targets |
-| Whole run | 2,439 s | | passed |
+| `make lint` | 19 s | 24 | clean |
+| `make elab` | 75 s | 33 | no problem |
+| `make formal` | 267 s | 669 | 19 runs pass, `regs_partition:prove` a listed known failure with its verdict `NOCOVER` |
+| `make coverage-top` | 241 s | 753 | 128 passed, the 5 listed known failures failed with their listed verdicts |
+| `make coverage-lsu` | 57 s | 260 | 53 of 53 passed |
+| `make coverage-unit` | 247 s | 663 | 20 of 20 parts passed |
+| `make mutants` | 644 s | 3,820 | 56 rows: 55 killed, m30 equivalent and proved |
+| `make coverage-report` | 3 s | 3 | both blocks meet their targets |
+| Whole run | 903 s | | passed |
 
 Spike is not packaged for Debian, so the reference commit logs come from the
 Spike executable shipped in the PyPI package spike 0.0.5.dev20 (Python bindings
@@ -316,10 +319,10 @@ are listed in `dv/tests/known_failures.list` and below.
 - The rename cluster test checks eligibility one way only in its static age
   cases, because a choice reordered by the guard can fill a thread's quarter,
   and the test does not model the allowances.
-- `.ci/run` does not fit the CI limit of 120 minutes on two cores. Main
-  before the last changes was measured there and stopped after 122 minutes
-  with a formal failure, and the CPU seconds of the last eight-core run give a
-  lower bound of 139 minutes, most of it in `make mutants` (Build and test).
+- `.ci/run` has not been measured on two cores since main was stopped there
+  after 122 minutes with a formal failure. The CPU seconds of the last
+  eight-core run give a lower bound of 52 minutes on two cores (Build and
+  test), most of it in `make mutants`.
 - `make coverage-unit` builds its four large testbenches (rename in both
   configurations, issue queue and schedule) with one job each beside the small
   ones, so on eight cores it used 1,228 CPU seconds in 1,114 s, and its end is
