@@ -977,11 +977,11 @@ cells and macros.
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
    ``ysmt_partition``      Full              18,909    2,108    14       98       521      47       0      121       Run G     Pass
    ``ysmt_recovery``       Full              12,713    2,018    320      19       605      8        0      22        Run I     Pass
-   ``ysmt_retire``         Full              5,441     887      817      63       1310     23       0      80        Run G     Pass
+   ``ysmt_retire``         Full              5,441     885      707      23       1323     18       0      14        Run I     Pass
    ``ysmt_checkpoint``     Full, 11 macros   4,366     1,758    800      44       1088     23       0      16        Run I     Pass
-   ``ysmt_rob_commit``     Full              2,985     451      424      98       520      36       0      22        Run H     Pass
-   ``ysmt_replay``         Full              5,141     671      447      61       708      26       0      23        Run H     Pass
-   ``ysmt_wakeup``         Full              1,736     231      278      59       278      26       0      15        Run H     Pass
+   ``ysmt_rob_commit``     Full              2,985     451      345      79       459      20       0      7         Run I     Pass
+   ``ysmt_replay``         Full              5,141     672      400      23       660      25       0      10        Run I     Pass
+   ``ysmt_wakeup``         Full              1,736     230      328      15       328      22       0      5         Run I     Pass
    ``ysmt_dispatch``       Full              10,124                                                                  Run H     Stopped in the first iteration of
                                                                                                                                detailed routing (1,189 violations
                                                                                                                                at 70 %) to leave the machine to a
@@ -1015,7 +1015,7 @@ cells and macros.
                                                                                                                                laid out
    ``ysmt_fq``             Full                                                                                                Not laid out
    ``ysmt_regs``           Full              8,304     1,395    160      58       257      25       0      23        Run I     Pass
-   ``ysmt_issue_stage``    Full              3,880     697      451      103      632      40       0      36        Run H     Pass
+   ``ysmt_issue_stage``    Full              3,880     696      376      87       563      24       0      11        Run I     Pass
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
 
 The layouts with run I budgets were made with the current constraints and
@@ -1023,20 +1023,27 @@ also pass the recovery and removal checks at both corners.
 
 .. table:: Reset checks of the layouts with run I budgets
 
-   ===================  ===========  ===========  ===========  ===========
-   Unit                 WC           WC           BC           BC
-                        recovery     removal      recovery     removal
-                        (ps)         (ps)         (ps)         (ps)
-   ===================  ===========  ===========  ===========  ===========
-   ``ysmt_recovery``    1660         23           2093         29
-   ``ysmt_checkpoint``  2166         30           2304         32
-   ``ysmt_regs``        1902         17           2189         21
-   ===================  ===========  ===========  ===========  ===========
+   ======================  ===========  ===========  ===========  ===========
+   Unit                    WC           WC           BC           BC
+                           recovery     removal      recovery     removal
+                           (ps)         (ps)         (ps)         (ps)
+   ======================  ===========  ===========  ===========  ===========
+   ``ysmt_recovery``       1660         23           2093         29
+   ``ysmt_checkpoint``     2166         30           2304         32
+   ``ysmt_regs``           1902         17           2189         21
+   ``ysmt_wakeup``         2213         27           2374         32
+   ``ysmt_rob_commit``     2076         29           2293         30
+   ``ysmt_replay``         2080         36           2304         33
+   ``ysmt_retire``         2082         19           2283         24
+   ``ysmt_issue_stage``    2342         28           2435         23
+   ======================  ===========  ===========  ===========  ===========
 
-Every other layout of the results table was made and checked with the reset
-as a false path, so it gives no recovery or removal figure, and its minimum
-budgets came from the slow corner. It was not made again with the current
-constraints, because its RTL did not change. The cell counts come from the synthesis step of the
+The wakeup unit, the commit unit, the replay unit, the retire unit and the
+issue stage had passed before with run G or H budgets and the earlier
+constraints, and were laid out again with run I budgets. Every other layout of
+the results table was made and checked with the reset as a false path, so it
+gives no recovery or removal figure, and its minimum budgets came from the
+slow corner. The cell counts come from the synthesis step of the
 flow, which maps with the flow's own ABC script and buffers, so they are mostly higher than those of the
 engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
@@ -1060,10 +1067,12 @@ per unit. The queue was stopped before its other units started, so that a CI
 run had the machine, and the checkpoint unit was stopped in detailed routing
 for it.
 
-The layouts with run I budgets (recovery, checkpoint and registers, the units
-whose RTL changed after run H) ran three at a time with three cores each,
+The layouts with run I budgets of the recovery, checkpoint and register units,
+whose RTL changed after run H, ran three at a time with three cores each,
 beside the top-level and unit tests, and took 16 to 23 minutes each, at most
-7.3 GB. With the engine budgets the checkpoint unit's hold repair no longer
+7.3 GB. The five others ran four and then two at a time with two or three
+cores each and nothing else beside them, in 5 to 14 minutes each, at most
+5.0 GB. With the engine budgets the checkpoint unit's hold repair no longer
 stops at the write data of its macros (worst hold at BC 23 ps, to a read
 address of a macro).
 
