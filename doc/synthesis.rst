@@ -975,7 +975,7 @@ cells and macros.
                                                        (um^2)   setup    hold     setup    hold            (min)
                                                                 (ps)     (ps)     (ps)     (ps)
    ======================  ================  ========  =======  =======  =======  =======  =======  =====  ========  ========  ==================================
-   ``ysmt_partition``      Full              18,909    2,108    14       98       521      47       0      121       Run G     Pass
+   ``ysmt_partition``      Full              18,909    2,108    10       56       501      41       0      22        Run I     Pass
    ``ysmt_recovery``       Full              12,713    2,018    320      19       605      8        0      22        Run I     Pass
    ``ysmt_retire``         Full              5,441     885      707      23       1323     18       0      14        Run I     Pass
    ``ysmt_checkpoint``     Full, 11 macros   4,366     1,758    800      44       1088     23       0      16        Run I     Pass
@@ -1036,14 +1036,14 @@ also pass the recovery and removal checks at both corners.
    ``ysmt_replay``         2080         36           2304         33
    ``ysmt_retire``         2082         19           2283         24
    ``ysmt_issue_stage``    2342         28           2435         23
+   ``ysmt_partition``      2106         31           2303         31
    ======================  ===========  ===========  ===========  ===========
 
-The wakeup unit, the commit unit, the replay unit, the retire unit and the
-issue stage had passed before with run G or H budgets and the earlier
-constraints, and were laid out again with run I budgets. Every other layout of
-the results table was made and checked with the reset as a false path, so it
-gives no recovery or removal figure, and its minimum budgets came from the
-slow corner. The cell counts come from the synthesis step of the
+The wakeup, commit, replay, retire and partition units and the issue stage
+had passed before with run G or H budgets and the earlier constraints, and
+were laid out again with run I budgets. The partition unit keeps 10 ps of
+setup slack at WC, on the path from ``r1_queue_i`` to ``queue_room_o``, the
+part in the unit of the engine's input path through the thread choice. The cell counts come from the synthesis step of the
 flow, which maps with the flow's own ABC script and buffers, so they are mostly higher than those of the
 engine run. A passing row has every net routed, no router DRC violation and no
 negative slack at either corner. The partition unit passes with 14 ps of setup
@@ -1070,9 +1070,9 @@ for it.
 The layouts with run I budgets of the recovery, checkpoint and register units,
 whose RTL changed after run H, ran three at a time with three cores each,
 beside the top-level and unit tests, and took 16 to 23 minutes each, at most
-7.3 GB. The five others ran four and then two at a time with two or three
-cores each and nothing else beside them, in 5 to 14 minutes each, at most
-5.0 GB. With the engine budgets the checkpoint unit's hold repair no longer
+7.3 GB. The six others ran four and then two at a time with two or three
+cores each and nothing else beside them, in 5 to 22 minutes each, at most
+5.7 GB. With the engine budgets the checkpoint unit's hold repair no longer
 stops at the write data of its macros (worst hold at BC 23 ps, to a read
 address of a macro).
 

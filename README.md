@@ -31,9 +31,9 @@ figure with the make target and test that measured it. The release checks
 outside CI are met in part, and each miss is in the known issues with its best
 figure. Engine run I of the current design meets 3.125 ns before placement
 at the slow and the fast corner, with minimum delays on every port and the
-reset's recovery and removal timed. Nine units are laid out and pass, eight
-with the budgets of run I and the current constraints and one with those of
-run G, and the others are not laid out yet. The run I
+reset's recovery and removal timed. Nine units are laid out and pass with the
+budgets of run I and the current constraints, and the others are not laid out
+yet. The run I
 netlist leaves reset with every control output known in Icarus, and every
 unit of it ran at gate level in one of five groups, each group in place of its
 RTL in a four-thread test against Spike, but the whole netlist never ran in one
@@ -230,8 +230,7 @@ layout, the replay model, the verification plan and the design review table.
 | Worst slack of the whole engine before placement, 642,983 cells (run I, the current design), slow (SS) and fast (FF) corners, minimum delays on every port | 0 ps or more for setup, hold, recovery and removal | setup 3 ps at SS (`fe_group_i` through the thread choice to its rotating pointer `rotate_q`), 216 ps register to register; hold 13 ps at SS and 3 ps at FF; recovery 2,512 ps at SS and 2,507 ps at FF; removal 6 ps at FF (removal at SS, -11 ps, is not judged before placement, doc/synthesis.rst); no failing endpoint | `make synth-engine` (run I, timed by `SYNTH_RETIME=1 make synth-engine`) |
 | Worst slack of the whole engine before placement, 641,259 cells (run H, before the thread-control, APB and static checkpoint changes), slow corner only | 0 ps or more | 97 ps (`fe_group_i` through the thread choice to its thread register `sel_thread_q`), 226 ps register to register (`MODE` register to the same register), no failing endpoint | `make synth-engine` (run H) |
 | Worst slack of the whole engine before placement, 642,358 cells (run G, before the thread choice took the admitted length only as a select) | 0 ps or more | -16 ps on one input path (`fe_group_i` through the thread choice and the partition's allowances to the rotating pointer), 163 ps register to register | `make synth-engine` (run G) |
-| Layouts of `ysmt_recovery` (12,713 cells), `ysmt_regs` (8,304), `ysmt_retire` (5,441), `ysmt_replay` (5,141), `ysmt_checkpoint` (4,366, 11 macros), `ysmt_issue_stage` (3,880), `ysmt_rob_commit` (2,985) and `ysmt_wakeup` (1,736) at full size with budgets from engine run I (maximums at SS, minimums at FF) and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all eight pass: worst setup 160 ps WC (registers), worst hold 8 ps BC (recovery), worst recovery 1,660 ps WC (recovery), worst removal 17 ps WC (registers), 0 DRC, 5 to 23 minutes each | `PNR_UNIT=<unit> make pnr` |
-| Layout of `ysmt_partition` (18,909 cells) at full size with budgets from engine run G and the earlier constraints (one delay as maximum and minimum, reset not timed) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passes: worst setup 14 ps WC, 0 DRC | `PNR_UNIT=<unit> make pnr` |
+| Layouts of `ysmt_partition` (18,909 cells), `ysmt_recovery` (12,713), `ysmt_regs` (8,304), `ysmt_retire` (5,441), `ysmt_replay` (5,141), `ysmt_checkpoint` (4,366, 11 macros), `ysmt_issue_stage` (3,880), `ysmt_rob_commit` (2,985) and `ysmt_wakeup` (1,736) at full size with budgets from engine run I (maximums at SS, minimums at FF) and the reset timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all nine pass: worst setup 10 ps WC (partition, `r1_queue_i` to `queue_room_o`), worst hold 8 ps BC (recovery), worst recovery 1,660 ps WC (recovery), worst removal 17 ps WC (registers), 0 DRC, 5 to 23 minutes each | `PNR_UNIT=<unit> make pnr` |
 | Flow check of the layout with flat 625 ps budgets, `ysmt_wakeup` (1,736 cells) and `ysmt_rob_commit` | routed, no DRC, no negative slack at WC and BC | both pass; worst setup 88 ps (WC, `ysmt_rob_commit`), worst hold 8 ps (BC, `ysmt_wakeup`) | `make pnr` with `PNR_BUDGET_SDC` |
 | Replay protocol model | runs to completion | 90,716 states, 19 s | `make model` |
 | Replay pipeline model | runs to completion | 388,965 states, 146 s | `make model` |
@@ -242,14 +241,12 @@ are listed in `dv/tests/known_failures.list` and below.
 
 ## Known issues
 
-- The design is laid out in part only. Nine units pass `make pnr`: the
+- The design is laid out in part only. Nine units pass `make pnr` with
+  budgets from engine run I and the current constraints: the partition,
   recovery, checkpoint, register, retire, replay and wakeup units, the issue
-  stage and `ysmt_rob_commit` with budgets from engine run I and the current
-  constraints, and the partition unit (18,909 cells, 14 ps of setup slack at
-  WC) with budgets from run G. The partition layout was made with one delay
-  as both the maximum and the minimum of a port and the reset as a false path,
-  so it gives no recovery or removal figure and its hold figures rest on the
-  earlier minimums. `ysmt_dispatch` was
+  stage and `ysmt_rob_commit`. The partition unit keeps only 10 ps of setup
+  slack at WC, on its part of the input path through the thread choice.
+  `ysmt_dispatch` was
   stopped in its first iteration of detailed routing with run H budgets
   (1,189 violations at 70 %) to leave the machine to a CI run. The reorder
   buffer, IQ0, IQ1, MQ, FQ, rename, the map table, both free lists and both
