@@ -2020,9 +2020,10 @@ cover points of ``ysmt_tb_cover`` and the checkers bound into ``ysmt_engine``
 (``ysmt_props_retire`` and both ``ysmt_props_regs``), because they probe units
 inside the engine. Checkers bound to a unit that stays RTL still run. The
 checker of ``ysmt_partition`` probes its internal signals, so the partition
-unit can be taken only by its path (``u_rename_dispatch.u_partition``). The build uses ``--x-initial unique
---x-assign unique``, and the test runs with ``+verilator+rand+reset+2``, so
-every flop of the netlist and of the RTL starts from a random value. One
+unit can be taken only by its path (``u_rename_dispatch.u_partition``). The
+test runner builds and runs it from random initial state, as every test
+(Running the tests), so every flop of the netlist and of the RTL starts from a
+random value. One
 four-thread test runs (``GATE_TEST``, ``mt4_random`` by default), with the
 usual checks of the reference model and the comparison with the Spike commit
 logs. The report is written to ``report.txt`` in the build folder. It gives the

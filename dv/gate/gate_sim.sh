@@ -235,8 +235,8 @@ echo "gate-sim: building the testbench and running $test, $YSMT_JOBS jobs"
 split=${GATE_SPLIT:---output-split 100000 --output-split-cfuncs 5000}
 start=$(date +%s)
 YSMT_BUILD=$out YSMT_FILELIST=$out/engine.f YSMT_TOP_OPT=${GATE_OPT:--O0} \
-  YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL $gate_defines--x-initial unique --x-assign unique -Wno-PINNOTFOUND $split $defines" \
-  YSMT_RUN_ARGS="+verilator+rand+reset+2" TEST_TIMEOUT=${GATE_TIMEOUT:-3600} \
+  YSMT_VERILATOR_ARGS="+define+YSMT_GATE_LEVEL $gate_defines-Wno-PINNOTFOUND $split $defines" \
+  TEST_TIMEOUT=${GATE_TIMEOUT:-3600} \
   setsid /usr/bin/time -v -o "$out/run_time.txt" bash dv/scripts/run_top.sh "$test" \
   >"$out/run_top.log" 2>&1 &
 session=$!
