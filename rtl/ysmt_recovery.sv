@@ -470,8 +470,8 @@ module ysmt_recovery
 
   // Kill, start, park and wake
   // A write acts on the state the thread reaches once its queued kill and held start are
-  // applied. Its park and wake then go to the held start, if there is one, or to the
-  // thread itself when nothing is queued, and are dropped when a kill is queued alone.
+  // applied. Its park and wake then go to the held start, if there is one, and to the
+  // thread itself otherwise.
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
       thread_ctrl_t ctrl;
