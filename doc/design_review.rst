@@ -175,8 +175,10 @@ breaks the static bound and the counted bound at a limit of 2.
      - With one select cycle of shadow, a random mix with 20% misses replays
        about 7 to 12% of issues, near the 10% target.
      - Medium
-     - Reset values of the replay throttle threshold and decay hold a thread's
-       replays under one in twelve of its issues.
+     - With misses only and the reset values (threshold 24, decay 16), a
+       thread's replayed issues exceed one in 16 of its issues by at most its
+       replay level, which passes 24 by at most the dropped issues of two
+       cycles. Applied conflicts are not limited.
      - ``replay_rate_four_threads`` (four random programs, 20% of loads
        missing, reset values of the throttle registers)
    * - 13

@@ -135,10 +135,11 @@ serializes or not. A store must not be marked serializing.
 The other ``UopAlu`` micro-ops of a group are bound in R1. The k-th of them
 goes to the k-th port of an order of ALU0, ALU1 and ALU/BR, wrapping after
 three. In dynamic mode one order is shared by all threads. The order used in
-R1 of cycle c+1 puts the ports in rising order of the ALU micro-ops bound to
-each: those waiting for select in the issue queues at the start of c, plus
-those of the groups in R1 and R2 in c. Ties go in the order ALU0, ALU1,
-ALU/BR. In static mode each thread has its own order (see "Static mode").
+R1 of cycle c+1 puts the ports in rising order of the micro-ops bound to each
+(on ALU/BR, branches, jumps and serializing micro-ops as well): those waiting
+for select in the issue queues at the start of c, plus those of the groups in
+R1 and R2 in c. Ties go in the order ALU0, ALU1, ALU/BR. In static mode each
+thread has its own order (see "Static mode").
 
 A micro-op with ``exception`` set is renamed without a destination and traps
 when it reaches the head of its thread. Its class and its ``branch``,
@@ -557,8 +558,8 @@ state. It is woken by its interrupt input or by a wake write. A killed thread is
 flushed, walked back and stopped. A start write runs a stopped thread from its
 start pc.
 
-A WFI parks its thread from C+1, the cycle after its commit, so
-``status_o[T].state`` shows ``ThreadParked`` one cycle before the WFI's retire
+A WFI parks its thread from C, the cycle of its commit, so
+``status_o[T].state`` shows ``ThreadParked`` two cycles before the WFI's retire
 slot. Until the flush of a kill, the state follows the park and wake bits
 written with it, and the thread shows ``ThreadStopped`` from that flush on. A
 kill written to a stopped thread is taken again, with a flush that kills

@@ -200,8 +200,8 @@ an idle walker appears in F+2. Slots without a destination are not valid, and yo
 can see a step with ``walk_o.valid`` set and no valid slot. When
 the last step is decided, the tail is set to the boundary, and the rows behind it
 are released at the end of the next cycle. ``thread_block_o`` stays high while
-that step is on ``walk_o``, so R1 of the thread can run two cycles after the last
-step.
+that step is on ``walk_o``. The interface chapter (Recovery) gives the cycle in
+which rename of the thread resumes.
 
 The walker does not step a thread in a cycle in which a mispredict with a
 checkpoint of that thread is decided, even when a head event of the same cycle

@@ -224,9 +224,9 @@ an order of ALU0, ALU1 and ALU/BR, wrapping after three. Branches, jumps and
 serializing micro-ops go to ALU/BR. A micro-op with a front-end exception is
 renamed without a destination and goes to ``PortNone``.
 
-In dynamic mode the order is sorted by ``alu_port_load_i`` plus the ALU
-micro-ops bound in the R2 group and in the R1 group as admitted, ties in the
-order ALU0, ALU1, ALU/BR. One order is shared by every thread, so the loads of
+In dynamic mode the order is sorted by ``alu_port_load_i`` plus the
+micro-ops of any class bound to each port in the R2 group and in the R1 group
+as admitted, ties in the order ALU0, ALU1, ALU/BR. One order is shared by every thread, so the loads of
 all threads decide where a thread's micro-ops go.
 
 In static mode every thread keeps its own order, a rotation of ALU0, ALU1,

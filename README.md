@@ -108,9 +108,7 @@ and the map table keep every port width. The index, sequence and count ports
 of the reduced reorder buffer and `free_o` of the reduced free lists are
 narrower than in the engine, and the reduced free lists (about 38,700 cells)
 are over the aim of 25,000 cells. The budgets of engine run I are kept in
-`syn/budgets`, but they leave the reset untimed, so `make pnr` stops on them
-until they are generated again (`BUDGETS_RUN=<run> make unit-budgets`) from an
-engine run with the current constraints.
+`syn/budgets`, with `rst_ni` timed like every other input.
 
 The test command is `make lint elab coverage formal mutants`. The coverage
 runs are the test runs, so the suites do not run twice: their verdicts are
@@ -353,10 +351,7 @@ are listed in `dv/tests/known_failures.list` and below.
   `static_checkpoint_isolation` uses them.
 - The bound on the replayed issues of a thread under misses and the commit
   bounds of the passed-over rule in the interface chapter were worked out from
-  the RTL and are not checked by a test at the ports. The design review table
-  still gives "one in twelve of its issues" for the reset throttle values
-  (case 12), which the mechanism does not guarantee, and the commit chapter's
-  "two cycles after the last step" does not hold for an empty last step.
+  the RTL and are not checked by a test at the ports.
 - The formal runs use a reorder buffer of two rows, so they cannot reach a
   full window. The walk-back of all 256 entries is checked by
   `full_window_interrupt` and `full_window_kill` only.
