@@ -2023,9 +2023,8 @@ checker of ``ysmt_partition`` probes its internal signals, so the partition
 unit can be taken only by its path (``u_rename_dispatch.u_partition``). The
 test runner builds and runs it from random initial state, as every test
 (Running the tests), so every flop of the netlist and of the RTL starts from a
-random value. One
-four-thread test runs (``GATE_TEST``, ``mt4_random`` by default), with the
-usual checks of the reference model and the comparison with the Spike commit
+random value. One four-thread test runs (``GATE_TEST``, ``mt4_random`` by
+default), with the usual checks of the reference model and the comparison with the Spike commit
 logs. The report is written to ``report.txt`` in the build folder. It gives the
 cells at gate level, the simulated cycles, the Verilator figures, the run
 times, and two memory peaks: that of the largest process and the sum over

@@ -33,12 +33,10 @@ figure. Engine run I of the current design meets 3.125 ns before placement
 at the slow and the fast corner, with minimum delays on every port and the
 reset's recovery and removal timed. Nine units are laid out and pass with the
 budgets of run I and the current constraints, and the others are not laid out
-yet. The run I
-netlist leaves reset with every control output known in Icarus, and every
-unit of it ran at gate level in one of five groups, each group in place of its
-RTL in a four-thread test against Spike, but the whole netlist never ran in one
-build. No known
-issue is a data corruption or a hang.
+yet. The run I netlist leaves reset with every control output known in Icarus,
+and every unit of it ran at gate level in one of five groups, each group in
+place of its RTL in a four-thread test against Spike, but the whole netlist
+never ran in one build. No known issue is a data corruption or a hang.
 
 ## Features on main
 
